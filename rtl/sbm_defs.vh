@@ -1,0 +1,81 @@
+`ifndef SBM_DEFS_VH
+`define SBM_DEFS_VH
+
+// geometry
+`define SBM_PIPES          4
+`define SBM_PORTS          8
+`define SBM_CLASSES        8
+`define SBM_QUEUES         64
+`define SBM_PORT_W         3
+`define SBM_CLASS_W        3
+`define SBM_QUEUE_W        6
+`define SBM_PIPE_W         2
+
+// cells and packets
+`define SBM_CELL_BYTES     128
+`define SBM_CELL_SHIFT     7
+`define SBM_CHUNK_CELLS    4
+`define SBM_CHUNK_SHIFT    2
+`define SBM_LEN_W          14
+`define SBM_MAX_LEN        9216
+`define SBM_MAX_CELLS      72
+`define SBM_PKT_CELLS_W    7
+
+// largest overshoot of a whole-packet eviction past its claim
+`define SBM_EVICT_OVERSHOOT 71
+
+// verdict codes
+`define SBM_VERDICT_W              3
+`define SBM_VERDICT_ADMIT          3'd0
+`define SBM_VERDICT_ADMIT_PUSHOUT  3'd1
+`define SBM_VERDICT_DROP_POLICY    3'd2
+`define SBM_VERDICT_DROP_THRESHOLD 3'd3
+`define SBM_VERDICT_DROP_MALFORMED 3'd4
+
+// run link entry: {prev2, prev, next, eop_mask, count_minus_one}
+`define SBM_RUN_COUNT_W    2
+`define SBM_RUN_EOP_W      4
+`define SBM_RUN_W(cw)      (`SBM_RUN_COUNT_W + `SBM_RUN_EOP_W + 3 * (cw))
+`define SBM_RUN_COUNT_LSB  0
+`define SBM_RUN_EOP_LSB    2
+`define SBM_RUN_NEXT_LSB   6
+`define SBM_RUN_PREV_LSB(cw)  (6 + (cw))
+`define SBM_RUN_PREV2_LSB(cw) (6 + 2 * (cw))
+
+// packet record, stored under the packet's first cell: {last_run, length}
+`define SBM_PKT_W(cw)      (`SBM_LEN_W + (cw))
+
+// free-run request: {count_minus_one, first_cell}, cells contiguous in one chunk
+`define SBM_FREE_W(cw)     ((cw) + `SBM_RUN_COUNT_W)
+
+// dt alpha exponent, two's complement, -4 to 4
+`define SBM_ALPHA_W        4
+`define SBM_ALPHA_MIN      (-4)
+`define SBM_ALPHA_MAX      4
+
+// apb register map, byte addresses
+`define SBM_APB_ADDR_W     12
+`define SBM_REG_ID             12'h000
+`define SBM_REG_BUILD          12'h004
+`define SBM_REG_STATUS         12'h008
+`define SBM_REG_FREE_CELLS     12'h00C
+`define SBM_REG_ERR_STATUS     12'h010
+`define SBM_REG_IRQ_ENABLE     12'h014
+`define SBM_REG_MALFORMED      12'h018
+`define SBM_REG_RESV_BASE      12'h020
+`define SBM_REG_ALPHA_BASE     12'h040
+`define SBM_REG_PORT_LEN_BASE  12'h080
+`define SBM_REG_QUEUE_LEN_BASE 12'h100
+`define SBM_REG_ADMIT_BASE     12'h200
+`define SBM_REG_DROP_BASE      12'h300
+`define SBM_REG_PUSHOUT_BASE   12'h400
+
+`define SBM_ID_VALUE       32'h5342_4D31
+
+// error status bits
+`define SBM_ERR_MALFORMED  0
+`define SBM_ERR_RESV       1
+`define SBM_ERR_APB        2
+`define SBM_ERR_BITS       3
+
+`endif
