@@ -1,0 +1,14 @@
+# simulation: LIST TOP SEED [ARG...]
+SIM ?= tools/sim.sh
+SIM_THREADS ?= 1
+export SIM_THREADS
+
+# synthesis lint: TOP LOG [ARG...]
+ELAB ?= tools/elab.sh
+
+# names checked on PATH before a run
+TOOL_COMMANDS := poppy gatesyn laypnr eqcheck
+
+tool-versions:
+	@for tool in $(TOOL_COMMANDS); do $$tool --version 2>&1 | head -n 1; done
+.PHONY: tool-versions
