@@ -1,0 +1,269 @@
+#!/usr/bin/env bash
+set -uo pipefail
+
+BUILD=${BUILD:-build}
+OUT=$BUILD/mutants
+JOBS=${JOBS:-$(nproc)}
+MUTANT_TIMEOUT=${MUTANT_TIMEOUT:-900}
+MUTANT_SEED=${MUTANT_SEED:-saone-sbm}
+TABLE=dv/mutants/mutants.tsv
+WAIVED=dv/mutants/waived.tsv
+UNITS=dv/mutants/units.txt
+HEADER=$'id\tfile\tline\tclass\told\tnew\ttest'
+MAX_WAIVED=2
+SCRIPTS=$(cd "$(dirname "$0")" && pwd)
+
+die() {
+  echo "mutants: $*" >&2
+  exit 2
+}
+
+unit_files() {
+  local unit=$1
+  case "$unit" in
+    link_mem) ls rtl/sbm_link_*.v 2>/dev/null ;;
+    *) ls rtl/sbm_"$unit".v rtl/sbm_"$unit"_*.v 2>/dev/null ;;
+  esac
+}
+
+# the test that should catch a fault of the unit
+unit_test() {
+  local unit=$1
+  if [ -n "${TEST:-}" ]; then
+    echo "$TEST"
+    return
+  fi
+  if [ -d "dv/unit/$unit" ]; then
+    echo "unit_$unit"
+    return
+  fi
+  case "$unit" in
+    occupancy) echo unit_admit ;;
+    pushout) echo unit_dequeue ;;
+    stats) echo unit_csr ;;
+    *) awk -F '\t' '$1 != "" && $1 !~ /^#/ { print $1; exit }' dv/tests/list.tsv 2>/dev/null ;;
+  esac
+}
+
+random_source() {
+  openssl enc -aes-256-ctr -pass pass:"$1" -nosalt -pbkdf2 </dev/zero 2>/dev/null
+}
+
+rows() {
+  [ -f "$TABLE" ] || die "$TABLE not found"
+  awk -F '\t' 'NR > 1 && $1 != ""' "$TABLE"
+}
+
+draw() {
+  local unit=$1 count=$2
+  shift 2
+  local -a files
+  if [ "$#" -gt 0 ]; then
+    files=("$@")
+  else
+    mapfile -t files < <(unit_files "$unit")
+  fi
+  [ "${#files[@]}" -gt 0 ] || die "no files for unit $unit"
+  [[ "$count" =~ ^[1-9][0-9]*$ ]] || die "COUNT must be a positive number"
+  command -v openssl >/dev/null || die "openssl is needed for a repeatable draw"
+
+  local test
+  test=$(unit_test "$unit")
+  [ -n "$test" ] || die "no test for unit $unit (set TEST)"
+  if ! scripts/tests.sh names | cut -f 1 | grep -q -x -F "$test"; then
+    die "test $test does not exist (set TEST to one of: scripts/tests.sh names)"
+  fi
+
+  [ -f "$TABLE" ] || echo "$HEADER" >"$TABLE"
+  mkdir -p "$OUT"
+  local pool=$OUT/pool_$unit.tsv
+  local drawn=$OUT/drawn_$unit.tsv
+
+  # lines already in the table are never drawn again
+  python3 "$SCRIPTS/mutate.py" candidates "${files[@]}" |
+    awk -F '\t' -v table="$TABLE" '
+      BEGIN { while ((getline row < table) > 0) { split(row, f, "\t"); seen[f[2] "\t" f[3]] = 1; seen[f[2] "\t" f[5]] = 1 } }
+      !(($1 "\t" $2) in seen) && !(($1 "\t" $4) in seen)' >"$pool"
+
+  local existing control_count data_count
+  existing=$(rows | awk -F '\t' -v unit="$unit" 'index($1, unit "-") == 1' | wc -l)
+  control_count=$(((count + 1) / 2))
+  data_count=$((count - control_count))
+
+  local seed="$MUTANT_SEED-$unit-$existing"
+  {
+    awk -F '\t' '$3 == "control"' "$pool" | shuf --random-source=<(random_source "$seed-control") | head -n "$control_count"
+    awk -F '\t' '$3 == "data"' "$pool" | shuf --random-source=<(random_source "$seed-data") | head -n "$data_count"
+  } >"$drawn"
+
+  # one class short: the other fills up
+  local have
+  have=$(wc -l <"$drawn")
+  if [ "$have" -lt "$count" ]; then
+    echo "mutants: only $have of $count lines from the split, filling from either class" >&2
+    shuf --random-source=<(random_source "$seed-fill") "$pool" |
+      grep -v -x -F -f "$drawn" | head -n "$((count - have))" >>"$drawn"
+  fi
+
+  local number=$existing file line class old new
+  while IFS=$'\t' read -r file line class old new; do
+    number=$((number + 1))
+    printf '%s-%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$number" "$file" "$line" "$class" "$old" "$new" "$test" >>"$TABLE"
+    printf '%s-%02d  %s:%s  %s\n' "$unit" "$number" "$file" "$line" "$class"
+  done < <(sort -t $'\t' -k 1,1 -k 2,2n "$drawn")
+  echo "added $((number - existing)) rows to $TABLE"
+}
+
+waived_reason() {
+  [ -f "$WAIVED" ] || return 1
+  awk -F '\t' -v id="$1" '$1 == id { print ($2 == "" ? "no reason given" : $2); found = 1 } END { exit !found }' "$WAIVED"
+}
+
+# a tree that shares everything with the repository but rtl/
+make_tree() {
+  local dir=$1 root entry
+  root=$(pwd)
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp -r rtl "$dir/rtl"
+  for entry in * .[!.]*; do
+    case "$entry" in
+      rtl | build | .git | '.[!.]*') continue ;;
+    esac
+    [ -e "$entry" ] && ln -s "$root/$entry" "$dir/$entry"
+  done
+}
+
+# outcome: killed, survived, build, timeout, gone or error
+run_one() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 test=$6
+  local dir=$OUT/$id result=$OUT/$id.result used rc
+
+  make_tree "$dir"
+  if ! used=$(python3 "$SCRIPTS/mutate.py" apply "$dir/$file" "$line" "$old" "$new"); then
+    printf 'gone\tline %s of %s no longer holds the old text (%s)\n' "$line" "$file" "$used" >"$result"
+    return
+  fi
+
+  (cd "$dir" && BUILD=build TEST_TIMEOUT=$MUTANT_TIMEOUT scripts/tests.sh run "$test" >/dev/null 2>&1)
+  rc=$?
+  case "$rc" in
+    0) printf 'survived\t%s passes\n' "$test" >"$result" ;;
+    1) printf 'killed\t%s fails\n' "$test" >"$result" ;;
+    2) printf 'build\tdoes not build, remove the row\n' >"$result" ;;
+    3) printf 'timeout\twall-clock limit, not a kill\n' >"$result" ;;
+    *) printf 'error\tthe test could not run (exit %s)\n' "$rc" >"$result" ;;
+  esac
+  [ "$used" = "$line" ] || sed -i "s/\$/ (line moved to $used)/" "$result"
+  [ "${KEEP_TREES:-0}" = 1 ] || rm -rf "$dir"
+}
+
+run() {
+  local selected=$OUT/selected.tsv
+  mkdir -p "$OUT"
+  [ -f "$TABLE" ] || die "$TABLE not found"
+  if [ -f "$WAIVED" ]; then
+    local waived
+    waived=$(awk -F '\t' '$1 != "" && $1 !~ /^#/' "$WAIVED" | wc -l)
+    [ "$waived" -le "$MAX_WAIVED" ] || die "$WAIVED holds $waived rows, at most $MAX_WAIVED are allowed"
+  fi
+
+  if [ "${1:-}" = --units ]; then
+    [ -f "$UNITS" ] || die "$UNITS not found"
+    local units
+    units=$(grep -v -E '^\s*(#|$)' "$UNITS" | tr -d ' ' | tr '\n' ' ')
+    rows | awk -F '\t' -v units="$units" '
+      BEGIN { n = split(units, list, " "); for (i = 1; i <= n; i++) wanted[list[i]] = 1 }
+      { unit = $1; sub(/-[0-9]+$/, "", unit); if (unit in wanted) print }' >"$selected"
+    if [ ! -s "$selected" ]; then
+      echo "no rows for the units in $UNITS (${units:-none listed})"
+      echo "0 passed, 0 failed"
+      return 0
+    fi
+  elif [ "$#" -gt 0 ]; then
+    : >"$selected"
+    local id
+    for id in "$@"; do
+      rows | awk -F '\t' -v id="$id" '$1 == id' >>"$selected"
+      grep -q -P "^\Q$id\E\t" "$selected" || die "no row $id in $TABLE"
+    done
+  else
+    rows >"$selected"
+  fi
+
+  # every test must pass on the unchanged design, or its kills mean nothing
+  local test baseline_failed=""
+  for test in $(cut -f 7 "$selected" | sort -u); do
+    if BUILD=$BUILD scripts/tests.sh run "$test" >"$OUT/baseline_$test.txt" 2>&1; then
+      echo "baseline $test: pass"
+    else
+      echo "baseline $test: fails, its rows cannot be judged ($(tail -n 1 "$OUT/baseline_$test.txt"))"
+      baseline_failed="$baseline_failed $test"
+    fi
+  done
+
+  local to_run=$OUT/to_run.tsv
+  : >"$to_run"
+  while IFS=$'\t' read -r id file line class old new test; do
+    rm -f "$OUT/$id.result"
+    if waived_reason "$id" >/dev/null; then
+      continue
+    fi
+    if [[ " $baseline_failed " == *" $test "* ]]; then
+      printf 'error\tbaseline of %s fails\n' "$test" >"$OUT/$id.result"
+      continue
+    fi
+    printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" >>"$to_run"
+  done <"$selected"
+
+  if [ -s "$to_run" ]; then
+    echo "running $(wc -l <"$to_run") mutants on $JOBS jobs"
+    awk '{ print NR }' "$to_run" | xargs -P "$JOBS" -n 1 "$0" one "$to_run"
+  fi
+
+  local killed=0 failed=0 waived_count=0 status detail reason
+  echo
+  echo "summary"
+  while IFS=$'\t' read -r id file line class old new test; do
+    if reason=$(waived_reason "$id"); then
+      printf '  %-9s %-16s %s:%s  %s\n' waived "$id" "$file" "$line" "$reason"
+      waived_count=$((waived_count + 1))
+      continue
+    fi
+    if [ -f "$OUT/$id.result" ]; then
+      IFS=$'\t' read -r status detail <"$OUT/$id.result"
+    else
+      status=error
+      detail="no result"
+    fi
+    printf '  %-9s %-16s %s:%s  %-7s %s\n' "$status" "$id" "$file" "$line" "$class" "$detail"
+    if [ "$status" = killed ]; then
+      killed=$((killed + 1))
+    else
+      failed=$((failed + 1))
+    fi
+  done <"$selected"
+  [ "$waived_count" -gt 0 ] && echo "$waived_count waived, not counted"
+  echo "$killed passed, $failed failed"
+  [ "$failed" -eq 0 ]
+}
+
+case "${1:-}" in
+  draw)
+    [ "$#" -ge 3 ] || die "usage: $0 draw UNIT COUNT [FILE...]"
+    shift
+    draw "$@"
+    ;;
+  run)
+    shift
+    run "$@"
+    ;;
+  one)
+    IFS=$'\t' read -r id file line old new test < <(sed -n "${3}p" "$2")
+    run_one "$id" "$file" "$line" "$old" "$new" "$test"
+    printf '  %-9s %s\n' "$(cut -f 1 "$OUT/$id.result")" "$id"
+    ;;
+  *)
+    die "usage: $0 draw UNIT COUNT [FILE...] | run [ID... | --units]"
+    ;;
+esac
