@@ -2,21 +2,24 @@ module sbm_fifo #(
     parameter WIDTH = 8,
     parameter DEPTH = 4
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             push,
-    input  wire [WIDTH-1:0] push_data,
-    input  wire             pop,
-    output wire [WIDTH-1:0] pop_data,
-    output wire             empty,
-    output wire             full,
+    input  wire                       clk,
+    input  wire                       rst_n,
+    input  wire                       push,
+    input  wire [          WIDTH-1:0] push_data,
+    input  wire                       pop,
+    output wire [          WIDTH-1:0] pop_data,
+    output wire                       empty,
+    output wire                       full,
     output wire [$clog2(DEPTH+1)-1:0] count
 );
 
   localparam PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
   localparam CNT_W = $clog2(DEPTH + 1);
 
-  reg [WIDTH-1:0] store_reg[0:DEPTH-1];
+  localparam SLOTS = 1 << PTR_W;
+
+  // storage rounded up to a power of two so every pointer value indexes a slot
+  reg [WIDTH-1:0] store_reg[0:SLOTS-1];
   reg [PTR_W-1:0] rd_ptr_reg;
   reg [PTR_W-1:0] wr_ptr_reg;
   reg [CNT_W-1:0] count_reg;

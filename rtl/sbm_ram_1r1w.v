@@ -5,10 +5,10 @@ module sbm_ram_1r1w #(
     input  wire                     clk,
     input  wire                     read_enable,
     input  wire [$clog2(DEPTH)-1:0] read_addr,
-    output reg  [WIDTH-1:0]         read_data,
+    output reg  [        WIDTH-1:0] read_data,
     input  wire                     write_enable,
     input  wire [$clog2(DEPTH)-1:0] write_addr,
-    input  wire [WIDTH-1:0]         write_data
+    input  wire [        WIDTH-1:0] write_data
 );
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];

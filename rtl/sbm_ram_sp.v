@@ -6,8 +6,8 @@ module sbm_ram_sp #(
     input  wire                     enable,
     input  wire                     write,
     input  wire [$clog2(DEPTH)-1:0] addr,
-    input  wire [WIDTH-1:0]         write_data,
-    output reg  [WIDTH-1:0]         read_data
+    input  wire [        WIDTH-1:0] write_data,
+    output reg  [        WIDTH-1:0] read_data
 );
 
   reg [WIDTH-1:0] mem[0:DEPTH-1];
