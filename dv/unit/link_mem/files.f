@@ -1,0 +1,11 @@
+-I rtl
+rtl/sbm_fifo.v
+rtl/sbm_ram_sp.v
+rtl/sbm_link_arbiter.v
+rtl/sbm_link_builder.v
+rtl/sbm_link_commit.v
+rtl/sbm_link_detach.v
+rtl/sbm_link_walk.v
+rtl/sbm_link_mem.v
+dv/checkers/sbm_link_mem_checker.sv
+dv/unit/link_mem/tb_link_mem.sv
