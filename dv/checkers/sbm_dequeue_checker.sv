@@ -1,0 +1,153 @@
+`include "sbm_defs.vh"
+
+module sbm_dequeue_checker #(
+    parameter NUM_CELLS = 65536,
+    parameter READ_LATENCY = 4
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic init_done,
+    input logic s_deq_valid,
+    input logic s_deq_ready,
+    input logic [`SBM_CLASS_W-1:0] s_deq_class,
+    input logic m_deq_valid,
+    input logic m_deq_ready,
+    input logic [$clog2(NUM_CELLS)-1:0] m_deq_cell,
+    input logic m_deq_first,
+    input logic m_deq_last,
+    input logic [`SBM_LEN_W-1:0] m_deq_length,
+    input logic m_deq_empty,
+    input logic dq_start_req,
+    input logic [`SBM_CLASS_W-1:0] dq_start_class,
+    input logic occ_start_grant,
+    input logic dq_detach_valid,
+    input logic [`SBM_CLASS_W-1:0] dq_detach_class,
+    input logic lm_detach_done,
+    input logic dq_read_valid,
+    input logic [$clog2(NUM_CELLS)-1:0] dq_read_addr,
+    input logic lm_read_ready,
+    input logic lm_read_valid,
+    input logic read_wait_reg,
+    input logic dq_free_valid,
+    input logic [`SBM_FREE_W($clog2(NUM_CELLS))-1:0] dq_free_run,
+    input logic fc_dq_free_ready,
+    input logic line_out_valid,
+    input logic free_full,
+    input logic free_handshake
+);
+
+  localparam CW = $clog2(NUM_CELLS);
+
+  wire beat_handshake = m_deq_valid && m_deq_ready;
+  wire data_beat = beat_handshake && !m_deq_empty;
+
+  // cells handshaken and freed, cumulative
+  longint beats_total;
+  longint freed_total;
+  wire [63:0] beats_now = beats_total + (data_beat ? 1 : 0);
+  wire [63:0] freed_now = freed_total + (free_handshake ? dq_free_run[CW+:`SBM_RUN_COUNT_W] + 1 : 0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      beats_total <= 0;
+      freed_total <= 0;
+    end else begin
+      beats_total <= beats_now;
+      freed_total <= freed_now;
+    end
+  end
+
+  // response in progress
+  logic busy;
+  always_ff @(posedge clk) begin
+    if (!rst_n) busy <= 1'b0;
+    else if (s_deq_valid && s_deq_ready) busy <= 1'b1;
+    else if (beat_handshake && m_deq_last) busy <= 1'b0;
+  end
+
+  // request stream
+  ready_after_init :
+  assert property (@(posedge clk) disable iff (!rst_n) s_deq_ready |-> $past(init_done));
+
+  ready_only_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) s_deq_ready |-> !busy);
+
+  start_one_cycle :
+  assert property (@(posedge clk) disable iff (!rst_n) dq_start_req |=> !dq_start_req);
+
+  start_after_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    s_deq_valid && s_deq_ready |=> dq_start_req && dq_start_class == $past(
+      s_deq_class
+  ));
+
+  // beats
+  beat_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_deq_valid && !m_deq_ready |=> m_deq_valid &&
+      $stable(
+      {m_deq_cell, m_deq_first, m_deq_last, m_deq_length, m_deq_empty}
+  ));
+
+  empty_beat_shape :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    m_deq_valid && m_deq_empty |-> m_deq_first && m_deq_last && m_deq_cell == '0 &&
+      m_deq_length == '0);
+
+  denial_answered_empty :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_start_req && !occ_start_grant |=> m_deq_valid && m_deq_empty);
+
+  beat_inside_response :
+  assert property (@(posedge clk) disable iff (!rst_n) m_deq_valid |-> busy);
+
+  // detach
+  grant_then_detach :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_start_req && occ_start_grant |=> dq_detach_valid && dq_detach_class == $past(
+      dq_start_class
+  ));
+
+  detach_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_detach_valid && !lm_detach_done |=> dq_detach_valid && $stable(
+      dq_detach_class
+  ));
+
+  detach_done_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_detach_done |-> dq_detach_valid);
+
+  // entry reads
+  read_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_read_valid && !lm_read_ready |=> dq_read_valid && $stable(
+      dq_read_addr
+  ));
+
+  read_return_expected :
+  assert property (@(posedge clk) disable iff (!rst_n) lm_read_valid |-> read_wait_reg);
+
+  // frees
+  free_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_free_valid && !fc_dq_free_ready |=> dq_free_valid && $stable(
+      dq_free_run
+  ));
+
+  free_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    line_out_valid |-> !free_full || free_handshake);
+
+  // frees are in beat order, so the cells freed so far must have been read
+  // by the handshakes of READ_LATENCY cycles ago
+  free_after_read_latency :
+  assert property (@(posedge clk) disable iff (!rst_n) free_handshake |-> freed_now <= $past(
+      beats_now, READ_LATENCY
+  ));
+
+endmodule
+
+bind sbm_dequeue_port sbm_dequeue_checker #(
+    .NUM_CELLS(NUM_CELLS),
+    .READ_LATENCY(READ_LATENCY)
+) dequeue_checker (.*);
