@@ -207,7 +207,6 @@ Link memory
 
 ======================== ======= ================= ==============================
 ``dq_detach_valid``      >lm     8                 Port detaches its queue's head packet.
-``lm_detach_ready``      lm>     8
 ``lm_detach_done``       lm>     8                 Detach finished (one cycle).
 ``lm_detach_length``     lm>     14                Shared by the eight ports.
 ``lm_detach_first``      lm>     RW                Entry of the first run.

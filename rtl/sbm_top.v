@@ -1,0 +1,469 @@
+`include "sbm_defs.vh"
+
+module sbm_top #(
+    parameter PUSHOUT      = 1,
+    parameter NUM_CELLS    = 65536,
+    parameter READ_LATENCY = 4,
+    parameter CELL_W       = $clog2(NUM_CELLS)
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input  wire [ 3:0] s_desc_valid,
+    output wire [ 3:0] s_desc_ready,
+    input  wire [11:0] s_desc_port,
+    input  wire [11:0] s_desc_class,
+    input  wire [55:0] s_desc_length,
+
+    output wire [ 3:0] m_verdict_valid,
+    output wire [11:0] m_verdict_code,
+    output wire [11:0] m_verdict_victim_port,
+    output wire [11:0] m_verdict_victim_class,
+
+    output wire [         3:0] m_wr_valid,
+    input  wire [         3:0] m_wr_ready,
+    output wire [         7:0] m_wr_count,
+    output wire [4*CELL_W-1:0] m_wr_cell0,
+    output wire [4*CELL_W-1:0] m_wr_cell1,
+    output wire [         3:0] m_wr_last,
+
+    input  wire [ 7:0] s_deq_valid,
+    output wire [ 7:0] s_deq_ready,
+    input  wire [23:0] s_deq_class,
+
+    output wire [         7:0] m_deq_valid,
+    input  wire [         7:0] m_deq_ready,
+    output wire [8*CELL_W-1:0] m_deq_cell,
+    output wire [         7:0] m_deq_first,
+    output wire [         7:0] m_deq_last,
+    output wire [       111:0] m_deq_length,
+    output wire [         7:0] m_deq_empty,
+
+    output wire [63:0] m_queue_nonempty,
+
+    output wire [         3:0] m_evict_valid,
+    output wire [        23:0] m_evict_queue,
+    output wire [4*CELL_W-1:0] m_evict_cell,
+    output wire [        27:0] m_evict_cells,
+
+    input  wire        s_apb_psel,
+    input  wire        s_apb_penable,
+    input  wire        s_apb_pwrite,
+    input  wire [11:0] s_apb_paddr,
+    input  wire [31:0] s_apb_pwdata,
+    input  wire [ 3:0] s_apb_pstrb,
+    input  wire [ 2:0] s_apb_pprot,
+    output wire        s_apb_pready,
+    output wire [31:0] s_apb_prdata,
+    output wire        s_apb_pslverr,
+
+    output wire irq
+);
+
+  localparam COUNT_W = CELL_W + 1;
+  localparam RUN_W = `SBM_RUN_W(CELL_W);
+  localparam FREE_W = `SBM_FREE_W(CELL_W);
+
+  // admission
+  wire                  init_done;
+  wire                  tree_afull;
+  wire [           3:0] adm_valid;
+  wire [          23:0] adm_queue;
+  wire [          27:0] adm_cells;
+  wire [          55:0] adm_length;
+  wire [           3:0] adm_claim_valid;
+  wire [          11:0] adm_claim_port;
+  wire [     4*8*7-1:0] adm_claim_take;
+  wire [           3:0] adm_surplus_valid;
+  wire [          23:0] adm_surplus_queue;
+  wire [          27:0] adm_surplus_cells;
+  wire [          63:0] adm_claim_pending;
+  wire [   COUNT_W-1:0] adm_free_count;
+  wire [           3:0] adm_stat_valid;
+  wire [          23:0] adm_stat_queue;
+  wire [          11:0] adm_stat_code;
+
+  // occupancy
+  wire [64*COUNT_W-1:0] occ_queue_len;
+  wire [64*COUNT_W-1:0] occ_queue_elig;
+  wire [ 8*COUNT_W-1:0] occ_port_len;
+  wire [   COUNT_W-1:0] occ_resv_unused;
+  wire [           7:0] occ_start_grant;
+  wire [           7:0] occ_start_valid;
+  wire [          47:0] occ_start_queue;
+  wire [          55:0] occ_start_cells;
+
+  // free cells and tree
+  wire [           3:0] tr_alloc_req;
+  wire [          23:0] tr_alloc_queue;
+  wire [           3:0] fc_alloc_grant;
+  wire [           3:0] fc_alloc_valid;
+  wire [  4*CELL_W-1:0] fc_alloc_cell;
+  wire [           7:0] dq_free_valid;
+  wire [  8*FREE_W-1:0] dq_free_run;
+  wire [           7:0] fc_dq_free_ready;
+  wire                  po_free_valid;
+  wire [    FREE_W-1:0] po_free_run;
+  wire                  fc_po_free_ready;
+  wire [           4:0] fc_credit_dequeue;
+  wire [           4:0] fc_credit_evict;
+  wire [   COUNT_W-1:0] fc_free_cells;
+
+  // link memory
+  wire [           3:0] lm_append_ready;
+  wire [           3:0] tr_append_valid;
+  wire [           7:0] tr_append_count;
+  wire [  4*CELL_W-1:0] tr_append_cell0;
+  wire [  4*CELL_W-1:0] tr_append_cell1;
+  wire [           3:0] tr_append_last;
+  wire [          23:0] tr_append_queue;
+  wire [          55:0] tr_append_length;
+  wire [           3:0] lm_commit_valid;
+  wire [          23:0] lm_commit_queue;
+  wire [          27:0] lm_commit_cells;
+  wire [          63:0] lm_head_valid;
+  wire [      64*7-1:0] lm_head_cells;
+  wire [           7:0] dq_start_req;
+  wire [          23:0] dq_start_class;
+  wire [           7:0] dq_detach_valid;
+  wire [          23:0] dq_detach_class;
+  wire [           7:0] lm_detach_done;
+  wire [          13:0] lm_detach_length;
+  wire [     RUN_W-1:0] lm_detach_first;
+  wire [    CELL_W-1:0] lm_detach_first_cell;
+  wire [    CELL_W-1:0] lm_detach_last_cell;
+  wire [     RUN_W-1:0] lm_detach_last;
+  wire [           7:0] dq_read_valid;
+  wire [  8*CELL_W-1:0] dq_read_addr;
+  wire [           7:0] lm_read_ready;
+  wire [           7:0] lm_read_valid;
+  wire [   8*RUN_W-1:0] lm_read_data;
+  wire                  po_evict_valid;
+  wire [           5:0] po_evict_queue;
+  wire                  lm_evict_ready;
+  wire                  lm_evict_run_valid;
+  wire [    FREE_W-1:0] lm_evict_run;
+  wire                  lm_evict_run_first;
+  wire [           6:0] lm_evict_cells;
+
+  // push-out reports
+  wire [           3:0] po_report_valid;
+  wire [          23:0] po_report_queue;
+  wire [          27:0] po_report_cells;
+
+  // control
+  wire [      8*17-1:0] csr_resv;
+  wire [       8*4-1:0] csr_alpha;
+  wire [           7:0] stats_read_addr;
+  wire [          31:0] stats_read_data;
+
+  sbm_admit #(
+      .NUM_CELLS(NUM_CELLS),
+      .PUSHOUT  (PUSHOUT)
+  ) admit (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .init_done             (init_done),
+      .s_desc_valid          (s_desc_valid),
+      .s_desc_ready          (s_desc_ready),
+      .s_desc_port           (s_desc_port),
+      .s_desc_class          (s_desc_class),
+      .s_desc_length         (s_desc_length),
+      .m_verdict_valid       (m_verdict_valid),
+      .m_verdict_code        (m_verdict_code),
+      .m_verdict_victim_port (m_verdict_victim_port),
+      .m_verdict_victim_class(m_verdict_victim_class),
+      .occ_queue_len         (occ_queue_len),
+      .occ_queue_elig        (occ_queue_elig),
+      .occ_port_len          (occ_port_len),
+      .occ_resv_unused       (occ_resv_unused),
+      .occ_start_valid       (occ_start_valid),
+      .occ_start_queue       (occ_start_queue),
+      .occ_start_cells       (occ_start_cells),
+      .csr_resv              (csr_resv),
+      .csr_alpha             (csr_alpha),
+      .po_report_valid       (po_report_valid),
+      .po_report_queue       (po_report_queue),
+      .po_report_cells       (po_report_cells),
+      .fc_credit_dequeue     (fc_credit_dequeue),
+      .fc_credit_evict       (fc_credit_evict),
+      .tree_afull            (tree_afull),
+      .adm_valid             (adm_valid),
+      .adm_queue             (adm_queue),
+      .adm_cells             (adm_cells),
+      .adm_length            (adm_length),
+      .adm_claim_valid       (adm_claim_valid),
+      .adm_claim_port        (adm_claim_port),
+      .adm_claim_take        (adm_claim_take),
+      .adm_surplus_valid     (adm_surplus_valid),
+      .adm_surplus_queue     (adm_surplus_queue),
+      .adm_surplus_cells     (adm_surplus_cells),
+      .adm_claim_pending     (adm_claim_pending),
+      .adm_free_count        (adm_free_count),
+      .adm_stat_valid        (adm_stat_valid),
+      .adm_stat_queue        (adm_stat_queue),
+      .adm_stat_code         (adm_stat_code)
+  );
+
+  sbm_occupancy #(
+      .NUM_CELLS(NUM_CELLS)
+  ) occupancy (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .adm_valid        (adm_valid),
+      .adm_queue        (adm_queue),
+      .adm_cells        (adm_cells),
+      .adm_claim_valid  (adm_claim_valid),
+      .adm_claim_port   (adm_claim_port),
+      .adm_claim_take   (adm_claim_take),
+      .adm_surplus_valid(adm_surplus_valid),
+      .adm_surplus_queue(adm_surplus_queue),
+      .adm_surplus_cells(adm_surplus_cells),
+      .lm_commit_valid  (lm_commit_valid),
+      .lm_commit_queue  (lm_commit_queue),
+      .lm_commit_cells  (lm_commit_cells),
+      .lm_head_valid    (lm_head_valid),
+      .lm_head_cells    (lm_head_cells),
+      .dq_start_req     (dq_start_req),
+      .dq_start_class   (dq_start_class),
+      .occ_start_grant  (occ_start_grant),
+      .occ_start_valid  (occ_start_valid),
+      .occ_start_queue  (occ_start_queue),
+      .occ_start_cells  (occ_start_cells),
+      .csr_resv         (csr_resv),
+      .occ_queue_len    (occ_queue_len),
+      .occ_queue_elig   (occ_queue_elig),
+      .occ_port_len     (occ_port_len),
+      .occ_resv_unused  (occ_resv_unused),
+      .m_queue_nonempty (m_queue_nonempty)
+  );
+
+  sbm_free_cells #(
+      .NUM_CELLS(NUM_CELLS)
+  ) free_cells (
+      .clk              (clk),
+      .rst_n            (rst_n),
+      .init_done        (init_done),
+      .tr_alloc_req     (tr_alloc_req),
+      .tr_alloc_queue   (tr_alloc_queue),
+      .fc_alloc_grant   (fc_alloc_grant),
+      .fc_alloc_valid   (fc_alloc_valid),
+      .fc_alloc_cell    (fc_alloc_cell),
+      .dq_free_valid    (dq_free_valid),
+      .dq_free_run      (dq_free_run),
+      .fc_dq_free_ready (fc_dq_free_ready),
+      .po_free_valid    (po_free_valid),
+      .po_free_run      (po_free_run),
+      .fc_po_free_ready (fc_po_free_ready),
+      .fc_credit_dequeue(fc_credit_dequeue),
+      .fc_credit_evict  (fc_credit_evict),
+      .fc_free_cells    (fc_free_cells)
+  );
+
+  sbm_addr_tree #(
+      .NUM_CELLS(NUM_CELLS)
+  ) addr_tree (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .adm_valid       (adm_valid),
+      .adm_queue       (adm_queue),
+      .adm_cells       (adm_cells),
+      .adm_length      (adm_length),
+      .tree_afull      (tree_afull),
+      .tr_alloc_req    (tr_alloc_req),
+      .tr_alloc_queue  (tr_alloc_queue),
+      .fc_alloc_grant  (fc_alloc_grant),
+      .fc_alloc_valid  (fc_alloc_valid),
+      .fc_alloc_cell   (fc_alloc_cell),
+      .m_wr_valid      (m_wr_valid),
+      .m_wr_ready      (m_wr_ready),
+      .m_wr_count      (m_wr_count),
+      .m_wr_cell0      (m_wr_cell0),
+      .m_wr_cell1      (m_wr_cell1),
+      .m_wr_last       (m_wr_last),
+      .lm_append_ready (lm_append_ready),
+      .tr_append_valid (tr_append_valid),
+      .tr_append_count (tr_append_count),
+      .tr_append_cell0 (tr_append_cell0),
+      .tr_append_cell1 (tr_append_cell1),
+      .tr_append_last  (tr_append_last),
+      .tr_append_queue (tr_append_queue),
+      .tr_append_length(tr_append_length)
+  );
+
+  sbm_link_mem #(
+      .NUM_CELLS(NUM_CELLS)
+  ) link_mem (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .lm_append_ready     (lm_append_ready),
+      .tr_append_valid     (tr_append_valid),
+      .tr_append_count     (tr_append_count),
+      .tr_append_cell0     (tr_append_cell0),
+      .tr_append_cell1     (tr_append_cell1),
+      .tr_append_last      (tr_append_last),
+      .tr_append_queue     (tr_append_queue),
+      .tr_append_length    (tr_append_length),
+      .lm_commit_valid     (lm_commit_valid),
+      .lm_commit_queue     (lm_commit_queue),
+      .lm_commit_cells     (lm_commit_cells),
+      .lm_head_valid       (lm_head_valid),
+      .lm_head_cells       (lm_head_cells),
+      .dq_detach_valid     (dq_detach_valid),
+      .dq_detach_class     (dq_detach_class),
+      .lm_detach_done      (lm_detach_done),
+      .lm_detach_length    (lm_detach_length),
+      .lm_detach_first     (lm_detach_first),
+      .lm_detach_first_cell(lm_detach_first_cell),
+      .lm_detach_last_cell (lm_detach_last_cell),
+      .lm_detach_last      (lm_detach_last),
+      .dq_read_valid       (dq_read_valid),
+      .dq_read_addr        (dq_read_addr),
+      .lm_read_ready       (lm_read_ready),
+      .lm_read_valid       (lm_read_valid),
+      .lm_read_data        (lm_read_data),
+      .po_evict_valid      (po_evict_valid),
+      .po_evict_queue      (po_evict_queue),
+      .lm_evict_ready      (lm_evict_ready),
+      .lm_evict_run_valid  (lm_evict_run_valid),
+      .lm_evict_run        (lm_evict_run),
+      .lm_evict_run_first  (lm_evict_run_first),
+      .lm_evict_cells      (lm_evict_cells)
+  );
+
+  sbm_dequeue #(
+      .NUM_CELLS   (NUM_CELLS),
+      .READ_LATENCY(READ_LATENCY)
+  ) dequeue (
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .init_done           (init_done),
+      .s_deq_valid         (s_deq_valid),
+      .s_deq_ready         (s_deq_ready),
+      .s_deq_class         (s_deq_class),
+      .m_deq_valid         (m_deq_valid),
+      .m_deq_ready         (m_deq_ready),
+      .m_deq_cell          (m_deq_cell),
+      .m_deq_first         (m_deq_first),
+      .m_deq_last          (m_deq_last),
+      .m_deq_length        (m_deq_length),
+      .m_deq_empty         (m_deq_empty),
+      .dq_start_req        (dq_start_req),
+      .dq_start_class      (dq_start_class),
+      .occ_start_grant     (occ_start_grant),
+      .dq_detach_valid     (dq_detach_valid),
+      .dq_detach_class     (dq_detach_class),
+      .lm_detach_done      (lm_detach_done),
+      .lm_detach_length    (lm_detach_length),
+      .lm_detach_first     (lm_detach_first),
+      .lm_detach_first_cell(lm_detach_first_cell),
+      .lm_detach_last_cell (lm_detach_last_cell),
+      .lm_detach_last      (lm_detach_last),
+      .dq_read_valid       (dq_read_valid),
+      .dq_read_addr        (dq_read_addr),
+      .lm_read_ready       (lm_read_ready),
+      .lm_read_valid       (lm_read_valid),
+      .lm_read_data        (lm_read_data),
+      .dq_free_valid       (dq_free_valid),
+      .dq_free_run         (dq_free_run),
+      .fc_dq_free_ready    (fc_dq_free_ready)
+  );
+
+  // build selection
+  generate
+    if (PUSHOUT != 0) begin : gen_pushout
+      sbm_pushout #(
+          .NUM_CELLS(NUM_CELLS)
+      ) pushout (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .adm_claim_pending (adm_claim_pending),
+          .po_evict_valid    (po_evict_valid),
+          .po_evict_queue    (po_evict_queue),
+          .lm_evict_ready    (lm_evict_ready),
+          .lm_evict_run_valid(lm_evict_run_valid),
+          .lm_evict_run      (lm_evict_run),
+          .lm_evict_run_first(lm_evict_run_first),
+          .lm_evict_cells    (lm_evict_cells),
+          .m_evict_valid     (m_evict_valid),
+          .m_evict_queue     (m_evict_queue),
+          .m_evict_cell      (m_evict_cell),
+          .m_evict_cells     (m_evict_cells),
+          .po_report_valid   (po_report_valid),
+          .po_report_queue   (po_report_queue),
+          .po_report_cells   (po_report_cells),
+          .po_free_valid     (po_free_valid),
+          .po_free_run       (po_free_run),
+          .fc_po_free_ready  (fc_po_free_ready)
+      );
+    end else begin : gen_no_pushout
+      // drop-tail build: no claims are ever made, so nothing is evicted
+      assign po_evict_valid  = 1'b0;
+      assign po_evict_queue  = 6'd0;
+      assign m_evict_valid   = 4'd0;
+      assign m_evict_queue   = 24'd0;
+      assign m_evict_cell    = {4 * CELL_W{1'b0}};
+      assign m_evict_cells   = 28'd0;
+      assign po_report_valid = 4'd0;
+      assign po_report_queue = 24'd0;
+      assign po_report_cells = 28'd0;
+      assign po_free_valid   = 1'b0;
+      assign po_free_run     = {FREE_W{1'b0}};
+
+      // eviction port and claim flags have no reader in this build
+      wire unused_pushout_inputs = ^{adm_claim_pending,
+                                     fc_po_free_ready,
+                                     lm_evict_ready,
+                                     lm_evict_run_valid,
+                                     lm_evict_run,
+                                     lm_evict_run_first,
+                                     lm_evict_cells};
+    end
+  endgenerate
+
+  sbm_csr #(
+      .NUM_CELLS   (NUM_CELLS),
+      .PUSHOUT     (PUSHOUT),
+      .READ_LATENCY(READ_LATENCY)
+  ) csr (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .s_apb_psel     (s_apb_psel),
+      .s_apb_penable  (s_apb_penable),
+      .s_apb_pwrite   (s_apb_pwrite),
+      .s_apb_paddr    (s_apb_paddr),
+      .s_apb_pwdata   (s_apb_pwdata),
+      .s_apb_pstrb    (s_apb_pstrb),
+      .s_apb_pprot    (s_apb_pprot),
+      .s_apb_pready   (s_apb_pready),
+      .s_apb_prdata   (s_apb_prdata),
+      .s_apb_pslverr  (s_apb_pslverr),
+      .irq            (irq),
+      .init_done      (init_done),
+      .adm_free_count (adm_free_count),
+      .occ_port_len   (occ_port_len),
+      .occ_queue_len  (occ_queue_len),
+      .adm_stat_valid (adm_stat_valid),
+      .adm_stat_queue (adm_stat_queue),
+      .adm_stat_code  (adm_stat_code),
+      .csr_resv       (csr_resv),
+      .csr_alpha      (csr_alpha),
+      .stats_read_addr(stats_read_addr),
+      .stats_read_data(stats_read_data)
+  );
+
+  sbm_stats #(
+      .NUM_CELLS(NUM_CELLS)
+  ) stats (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .adm_stat_valid (adm_stat_valid),
+      .adm_stat_queue (adm_stat_queue),
+      .adm_stat_code  (adm_stat_code),
+      .m_evict_valid  (m_evict_valid),
+      .m_evict_queue  (m_evict_queue),
+      .stats_read_addr(stats_read_addr),
+      .stats_read_data(stats_read_data)
+  );
+
+endmodule
