@@ -23,6 +23,17 @@ int sbm_model_evict(int cycle, int packet_id, int queue, int cells);
 int sbm_model_empty(int cycle, int queue);
 int sbm_model_free(int cycle, int cells);
 
+/*
+  Dequeue request handshake. Once it has been called, only the requested
+  queue's head can hold an unseen start, which tightens the push-out checks.
+  Without it every queue's head is taken to be possibly started.
+*/
+int sbm_model_request(int cycle, int port, int cls);
+
+/* per-queue state for register comparison */
+int sbm_model_queue_len(int queue);
+int sbm_model_claim(int queue);
+
 /* statistics */
 int sbm_model_count(int which);
 const char *sbm_model_error(void);
@@ -37,6 +48,8 @@ const char *sbm_model_error(void);
 #define SBM_COUNT_FREE_CELLS      6
 #define SBM_COUNT_EXACT_ADMITTED_CELLS 7
 #define SBM_COUNT_CHECKS          8
+#define SBM_COUNT_CLAIMS          9
+#define SBM_COUNT_ERRORS          10
 
 #ifdef __cplusplus
 }
