@@ -1,0 +1,179 @@
+module sbm_top_checker #(
+    parameter int PUSHOUT   = 1,
+    parameter int NUM_CELLS = 65536,
+    parameter int CELL_W    = $clog2(NUM_CELLS)
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic [         3:0] s_desc_valid,
+    input logic [         3:0] s_desc_ready,
+    input logic [        11:0] s_desc_port,
+    input logic [        11:0] s_desc_class,
+    input logic [        55:0] s_desc_length,
+    input logic [         3:0] m_verdict_valid,
+    input logic [        11:0] m_verdict_code,
+    input logic [        11:0] m_verdict_victim_port,
+    input logic [        11:0] m_verdict_victim_class,
+    input logic [         3:0] m_wr_valid,
+    input logic [         3:0] m_wr_ready,
+    input logic [         7:0] m_wr_count,
+    input logic [4*CELL_W-1:0] m_wr_cell0,
+    input logic [4*CELL_W-1:0] m_wr_cell1,
+    input logic [         3:0] m_wr_last,
+    input logic [         7:0] s_deq_valid,
+    input logic [         7:0] s_deq_ready,
+    input logic [        23:0] s_deq_class,
+    input logic [         7:0] m_deq_valid,
+    input logic [         7:0] m_deq_ready,
+    input logic [8*CELL_W-1:0] m_deq_cell,
+    input logic [         7:0] m_deq_first,
+    input logic [         7:0] m_deq_last,
+    input logic [       111:0] m_deq_length,
+    input logic [         7:0] m_deq_empty,
+    input logic [         3:0] m_evict_valid,
+    input logic [        23:0] m_evict_queue,
+    input logic [4*CELL_W-1:0] m_evict_cell,
+    input logic [        27:0] m_evict_cells,
+    input logic                s_apb_pready
+);
+
+  // outputs in reset, from the cycle after the first reset edge
+  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> s_desc_ready == 0 && s_deq_ready == 0)
+  else $error("ready output high in reset");
+  assert property (@(posedge clk)
+      !rst_n ##1 !rst_n |-> m_verdict_valid == 0 && m_wr_valid == 0 && m_deq_valid == 0 && m_evict_valid == 0)
+  else $error("valid output high in reset");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready)
+  else $error("apb pready low");
+
+  assert property (@(posedge clk) disable iff (!rst_n) s_desc_ready == 0 || s_desc_ready == 4'hF)
+  else $error("descriptor ready differs between pipes");
+
+  genvar pipe;
+  generate
+    for (pipe = 0; pipe < 4; pipe++) begin : g_pipe
+      // descriptor stream held until taken
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_desc_valid[pipe] && !s_desc_ready[pipe] |=>
+          s_desc_valid[pipe] && $stable(s_desc_port[pipe*3+:3]) &&
+          $stable(s_desc_class[pipe*3+:3]) && $stable(s_desc_length[pipe*14+:14]))
+      else $error("pipe %0d descriptor dropped or changed before its handshake", pipe);
+
+      // verdict fields
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_verdict_valid[pipe] |-> m_verdict_code[pipe*3+:3] <= 4)
+      else $error("pipe %0d verdict code out of range", pipe);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_verdict_valid[pipe] && PUSHOUT != 0 |-> m_verdict_code[pipe*3+:3] != 3)
+      else $error("pipe %0d threshold drop in the push-out build", pipe);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_verdict_valid[pipe] && PUSHOUT == 0 |->
+          m_verdict_code[pipe*3+:3] != 1 && m_verdict_code[pipe*3+:3] != 2)
+      else $error("pipe %0d push-out code in the drop-tail build", pipe);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_verdict_valid[pipe] && m_verdict_code[pipe*3+:3] != 1 |->
+          m_verdict_victim_port[pipe*3+:3] == 0 && m_verdict_victim_class[pipe*3+:3] == 0)
+      else $error("pipe %0d victim fields set without push-out", pipe);
+
+      // write address stream
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_wr_valid[pipe] |-> m_wr_count[pipe*2+:2] == 1 || m_wr_count[pipe*2+:2] == 2)
+      else $error("pipe %0d write beat count out of range", pipe);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_wr_valid[pipe] && m_wr_count[pipe*2+:2] == 2 |->
+          m_wr_cell0[pipe*CELL_W+:CELL_W] != m_wr_cell1[pipe*CELL_W+:CELL_W])
+      else $error("pipe %0d write beat repeats an address", pipe);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_wr_valid[pipe] && !m_wr_ready[pipe] |=>
+          m_wr_valid[pipe] && $stable(m_wr_count[pipe*2+:2]) &&
+          $stable(m_wr_cell0[pipe*CELL_W+:CELL_W]) && $stable(m_wr_last[pipe]) &&
+          (m_wr_count[pipe*2+:2] != 2 || $stable(m_wr_cell1[pipe*CELL_W+:CELL_W])))
+      else $error("pipe %0d write beat dropped or changed before its handshake", pipe);
+
+      // eviction lane
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_evict_valid[pipe] |-> m_evict_cells[pipe*7+:7] >= 1 && m_evict_cells[pipe*7+:7] <= 72)
+      else $error("lane %0d eviction size out of range", pipe);
+      if (PUSHOUT == 0) begin : gen_drop_tail
+        assert property (@(posedge clk) disable iff (!rst_n) !m_evict_valid[pipe])
+        else $error("lane %0d eviction in the drop-tail build", pipe);
+      end
+    end
+  endgenerate
+
+  genvar port;
+  generate
+    for (port = 0; port < 8; port++) begin : g_port
+      // dequeue request held until taken
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_deq_valid[port] && !s_deq_ready[port] |=>
+          s_deq_valid[port] && $stable(s_deq_class[port*3+:3]))
+      else $error("port %0d dequeue request dropped or changed before its handshake", port);
+
+      // dequeue beat held until taken
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_deq_valid[port] && !m_deq_ready[port] |=>
+          m_deq_valid[port] && $stable(m_deq_cell[port*CELL_W+:CELL_W]) &&
+          $stable(m_deq_first[port]) && $stable(m_deq_last[port]) &&
+          $stable(m_deq_length[port*14+:14]) && $stable(m_deq_empty[port]))
+      else $error("port %0d dequeue beat dropped or changed before its handshake", port);
+
+      // empty response shape
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_deq_valid[port] && m_deq_empty[port] |->
+          m_deq_first[port] && m_deq_last[port] && m_deq_cell[port*CELL_W+:CELL_W] == 0 &&
+          m_deq_length[port*14+:14] == 0)
+      else $error("port %0d empty response malformed", port);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_deq_valid[port] && !m_deq_empty[port] |->
+          m_deq_length[port*14+:14] >= 1 && m_deq_length[port*14+:14] <= 9216)
+      else $error("port %0d dequeue length out of range", port);
+
+      // one request at a time
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_deq_valid[port] |-> !s_deq_ready[port])
+      else $error("port %0d takes a request during a response", port);
+    end
+  endgenerate
+
+endmodule
+
+bind sbm_top sbm_top_checker #(
+    .PUSHOUT  (PUSHOUT),
+    .NUM_CELLS(NUM_CELLS),
+    .CELL_W   (CELL_W)
+) u_sbm_top_checker (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .s_desc_valid          (s_desc_valid),
+    .s_desc_ready          (s_desc_ready),
+    .s_desc_port           (s_desc_port),
+    .s_desc_class          (s_desc_class),
+    .s_desc_length         (s_desc_length),
+    .m_verdict_valid       (m_verdict_valid),
+    .m_verdict_code        (m_verdict_code),
+    .m_verdict_victim_port (m_verdict_victim_port),
+    .m_verdict_victim_class(m_verdict_victim_class),
+    .m_wr_valid            (m_wr_valid),
+    .m_wr_ready            (m_wr_ready),
+    .m_wr_count            (m_wr_count),
+    .m_wr_cell0            (m_wr_cell0),
+    .m_wr_cell1            (m_wr_cell1),
+    .m_wr_last             (m_wr_last),
+    .s_deq_valid           (s_deq_valid),
+    .s_deq_ready           (s_deq_ready),
+    .s_deq_class           (s_deq_class),
+    .m_deq_valid           (m_deq_valid),
+    .m_deq_ready           (m_deq_ready),
+    .m_deq_cell            (m_deq_cell),
+    .m_deq_first           (m_deq_first),
+    .m_deq_last            (m_deq_last),
+    .m_deq_length          (m_deq_length),
+    .m_deq_empty           (m_deq_empty),
+    .m_evict_valid         (m_evict_valid),
+    .m_evict_queue         (m_evict_queue),
+    .m_evict_cell          (m_evict_cell),
+    .m_evict_cells         (m_evict_cells),
+    .s_apb_pready          (s_apb_pready)
+);

@@ -1,0 +1,5 @@
+-f rtl/sbm_po.f
+-f dv/checkers/checkers.f
+-Idv/tb
+dv/tb/tb.sv
+dv/model/sbm_model.c

@@ -1,0 +1,987 @@
+`timescale 1ns / 1ps
+
+module tb #(
+    parameter int PUSHOUT      = 1,
+    parameter int NUM_CELLS    = 1024,
+    parameter int READ_LATENCY = 4
+);
+
+  localparam int CELL_W = $clog2(NUM_CELLS);
+  localparam int NUM_PIPES = 4;
+  localparam int NUM_PORTS = 8;
+  localparam int NUM_QUEUES = 64;
+  localparam int MAX_CELLS = 72;
+  localparam int MAX_LENGTH = 9216;
+  localparam int VERDICT_WINDOW = 8;
+  localparam int COMMIT_WINDOW = 160;
+  localparam int SURPLUS_WINDOW = 200;
+  localparam int FREE_WINDOW = 64;
+  localparam int START_WINDOW = 16;
+
+  // verdict codes
+  localparam int ADMIT = 0;
+  localparam int ADMIT_PUSHOUT = 1;
+  localparam int DROP_POLICY = 2;
+  localparam int DROP_THRESHOLD = 3;
+  localparam int DROP_MALFORMED = 4;
+
+  // register map
+  localparam int REG_ID = 'h000;
+  localparam int REG_BUILD = 'h004;
+  localparam int REG_STATUS = 'h008;
+  localparam int REG_FREE_CELLS = 'h00C;
+  localparam int REG_ERR_STATUS = 'h010;
+  localparam int REG_IRQ_ENABLE = 'h014;
+  localparam int REG_MALFORMED = 'h018;
+  localparam int REG_RESV = 'h020;
+  localparam int REG_ALPHA = 'h040;
+  localparam int REG_PORT_LEN = 'h080;
+  localparam int REG_QUEUE_LEN = 'h100;
+  localparam int REG_ADMITS = 'h200;
+  localparam int REG_DROPS = 'h300;
+  localparam int REG_PUSHOUTS = 'h400;
+  localparam int ID_VALUE = 32'h5342_4D31;
+
+  `include "sbm_tb_packet.svh"
+
+  import "DPI-C" function void sbm_model_init(
+    input int num_cells,
+    input int read_latency,
+    input int pushout
+  );
+  import "DPI-C" function void sbm_model_reset();
+  import "DPI-C" function void sbm_model_set_resv(
+    input int cls,
+    input int cells
+  );
+  import "DPI-C" function void sbm_model_set_alpha(
+    input int cls,
+    input int exponent
+  );
+  import "DPI-C" function void sbm_model_tick(input int cycle);
+  import "DPI-C" function int sbm_model_verdict(
+    input int cycle,
+    input int pipe,
+    input int packet_id,
+    input int port,
+    input int cls,
+    input int length,
+    input int code,
+    input int victim_port,
+    input int victim_class
+  );
+  import "DPI-C" function int sbm_model_commit(
+    input int cycle,
+    input int packet_id
+  );
+  import "DPI-C" function int sbm_model_start(
+    input int cycle,
+    input int packet_id
+  );
+  import "DPI-C" function int sbm_model_evict(
+    input int cycle,
+    input int packet_id,
+    input int queue_index,
+    input int cells
+  );
+  import "DPI-C" function int sbm_model_empty(
+    input int cycle,
+    input int queue_index
+  );
+  import "DPI-C" function int sbm_model_free(
+    input int cycle,
+    input int cells
+  );
+  import "DPI-C" function int sbm_model_request(
+    input int cycle,
+    input int port,
+    input int cls
+  );
+  import "DPI-C" function int sbm_model_count(input int which);
+  import "DPI-C" function string sbm_model_error();
+
+  // model counter selectors
+  localparam int COUNT_VERDICTS = 0;
+  localparam int COUNT_PUSHOUT_VERDICTS = 1;
+  localparam int COUNT_EVICTIONS = 2;
+  localparam int COUNT_INVERSIONS = 3;
+  localparam int COUNT_PORT_DEVIATIONS = 4;
+  localparam int COUNT_VERDICT_DEVIATIONS = 5;
+  localparam int COUNT_FREE_CELLS = 6;
+  localparam int COUNT_EXACT_ADMITTED_CELLS = 7;
+  localparam int COUNT_CHECKS = 8;
+
+  // dut ports
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic [         NUM_PIPES-1:0] s_desc_valid;
+  wire  [         NUM_PIPES-1:0] s_desc_ready;
+  logic [       NUM_PIPES*3-1:0] s_desc_port;
+  logic [       NUM_PIPES*3-1:0] s_desc_class;
+  logic [      NUM_PIPES*14-1:0] s_desc_length;
+  wire  [         NUM_PIPES-1:0] m_verdict_valid;
+  wire  [       NUM_PIPES*3-1:0] m_verdict_code;
+  wire  [       NUM_PIPES*3-1:0] m_verdict_victim_port;
+  wire  [       NUM_PIPES*3-1:0] m_verdict_victim_class;
+  wire  [         NUM_PIPES-1:0] m_wr_valid;
+  logic [         NUM_PIPES-1:0] m_wr_ready;
+  wire  [       NUM_PIPES*2-1:0] m_wr_count;
+  wire  [  NUM_PIPES*CELL_W-1:0] m_wr_cell0;
+  wire  [  NUM_PIPES*CELL_W-1:0] m_wr_cell1;
+  wire  [         NUM_PIPES-1:0] m_wr_last;
+  logic [         NUM_PORTS-1:0] s_deq_valid;
+  wire  [         NUM_PORTS-1:0] s_deq_ready;
+  logic [       NUM_PORTS*3-1:0] s_deq_class;
+  wire  [         NUM_PORTS-1:0] m_deq_valid;
+  logic [         NUM_PORTS-1:0] m_deq_ready;
+  wire  [  NUM_PORTS*CELL_W-1:0] m_deq_cell;
+  wire  [         NUM_PORTS-1:0] m_deq_first;
+  wire  [         NUM_PORTS-1:0] m_deq_last;
+  wire  [      NUM_PORTS*14-1:0] m_deq_length;
+  wire  [         NUM_PORTS-1:0] m_deq_empty;
+  wire  [        NUM_QUEUES-1:0] m_queue_nonempty;
+  wire  [         NUM_PIPES-1:0] m_evict_valid;
+  wire  [       NUM_PIPES*6-1:0] m_evict_queue;
+  wire  [  NUM_PIPES*CELL_W-1:0] m_evict_cell;
+  wire  [       NUM_PIPES*7-1:0] m_evict_cells;
+  logic                          s_apb_psel;
+  logic                          s_apb_penable;
+  logic                          s_apb_pwrite;
+  logic [                  11:0] s_apb_paddr;
+  logic [                  31:0] s_apb_pwdata;
+  logic [                   3:0] s_apb_pstrb;
+  logic [                   2:0] s_apb_pprot;
+  wire                           s_apb_pready;
+  wire  [                  31:0] s_apb_prdata;
+  wire                           s_apb_pslverr;
+  wire                           irq;
+
+  sbm_top #(
+      .PUSHOUT     (PUSHOUT),
+      .NUM_CELLS   (NUM_CELLS),
+      .READ_LATENCY(READ_LATENCY)
+  ) dut (
+      .clk                   (clk),
+      .rst_n                 (rst_n),
+      .s_desc_valid          (s_desc_valid),
+      .s_desc_ready          (s_desc_ready),
+      .s_desc_port           (s_desc_port),
+      .s_desc_class          (s_desc_class),
+      .s_desc_length         (s_desc_length),
+      .m_verdict_valid       (m_verdict_valid),
+      .m_verdict_code        (m_verdict_code),
+      .m_verdict_victim_port (m_verdict_victim_port),
+      .m_verdict_victim_class(m_verdict_victim_class),
+      .m_wr_valid            (m_wr_valid),
+      .m_wr_ready            (m_wr_ready),
+      .m_wr_count            (m_wr_count),
+      .m_wr_cell0            (m_wr_cell0),
+      .m_wr_cell1            (m_wr_cell1),
+      .m_wr_last             (m_wr_last),
+      .s_deq_valid           (s_deq_valid),
+      .s_deq_ready           (s_deq_ready),
+      .s_deq_class           (s_deq_class),
+      .m_deq_valid           (m_deq_valid),
+      .m_deq_ready           (m_deq_ready),
+      .m_deq_cell            (m_deq_cell),
+      .m_deq_first           (m_deq_first),
+      .m_deq_last            (m_deq_last),
+      .m_deq_length          (m_deq_length),
+      .m_deq_empty           (m_deq_empty),
+      .m_queue_nonempty      (m_queue_nonempty),
+      .m_evict_valid         (m_evict_valid),
+      .m_evict_queue         (m_evict_queue),
+      .m_evict_cell          (m_evict_cell),
+      .m_evict_cells         (m_evict_cells),
+      .s_apb_psel            (s_apb_psel),
+      .s_apb_penable         (s_apb_penable),
+      .s_apb_pwrite          (s_apb_pwrite),
+      .s_apb_paddr           (s_apb_paddr),
+      .s_apb_pwdata          (s_apb_pwdata),
+      .s_apb_pstrb           (s_apb_pstrb),
+      .s_apb_pprot           (s_apb_pprot),
+      .s_apb_pready          (s_apb_pready),
+      .s_apb_prdata          (s_apb_prdata),
+      .s_apb_pslverr         (s_apb_pslverr),
+      .irq                   (irq)
+  );
+
+  always #1.25 clk = ~clk;
+
+  // results
+  int cycle = 0;
+  int checks_passed = 0;
+  int checks_failed = 0;
+  string test_name;
+
+  function automatic void report_summary();
+    $display("%0d passed, %0d failed", checks_passed, checks_failed);
+  endfunction
+
+  function automatic void check(bit condition, string message);
+    if (condition) begin
+      checks_passed++;
+    end else begin
+      checks_failed++;
+      $error("[%0d] %s", cycle, message);
+      if (checks_failed >= 20) begin
+        $display("too many failures, test %s stopped", test_name);
+        report_summary();
+        $finish;
+      end
+    end
+  endfunction
+
+  // model calls; a non-zero return is a legality error
+  function automatic void model_result(int result, string event_name);
+    if (result != 0) check(0, $sformatf("model rejects %s: %s", event_name, sbm_model_error()));
+    else checks_passed++;
+  endfunction
+
+  // scoreboard state
+  int next_packet_id = 1;
+  int last_progress = 0;
+  int watchdog_limit;
+  int cycle_limit;
+  sbm_packet packets[int];
+  sbm_packet wait_verdict[NUM_PIPES][$];
+  sbm_packet wait_address[NUM_PIPES][$];
+  sbm_packet queue_list[NUM_QUEUES][$];
+  cell_state_e cell_state[NUM_CELLS];
+  int cell_owner[NUM_CELLS];
+  int cell_ready_cycle[NUM_CELLS];
+  int unsigned cell_data[NUM_CELLS];
+  cell_read_t reads[$];
+  int evicted_cells_of_queue[NUM_QUEUES];
+  int evict_events = 0;
+  int last_evict_cycle = -1;
+  int first_evict_cycle = -1;
+  int pushout_verdicts = 0;
+  int verdict_count[8];
+  int malformed_sent = 0;
+  int deliveries = 0;
+  int desc_ready_cycle = -1;
+  int reset_cycles = 0;
+  int active_cycles = 0;
+  int desc_ready_cycles = 0;
+  int deq_ready_cycle = -1;
+  int deq_request_cycle[NUM_PORTS];
+
+  // driver state
+  descriptor_t directed_desc[NUM_PIPES][$];
+  int directed_deq[NUM_PORTS][$];
+  bit desc_random = 0;
+  int desc_load = 0;
+  int port_mode = 0;  // 0 uniform, 1 skewed, 2 zipf, 3 fixed
+  int fixed_port = 0;
+  int class_mode = 0;  // 0 uniform, 1 fixed
+  int fixed_class = 0;
+  int length_mode = 0;  // 0 uniform, 1 mixed, 2 fixed, 3 mostly jumbo
+  int fixed_length = 64;
+  int malformed_percent = 0;
+  int wr_ready_percent[NUM_PIPES];
+  int deq_ready_percent[NUM_PORTS];
+  bit deq_random = 0;
+  int deq_load = 0;
+  bit deq_busy[NUM_PORTS];
+  int deq_class_of[NUM_PORTS];
+  sbm_packet deq_packet[NUM_PORTS];
+  int deq_beat[NUM_PORTS];
+  int desc_packet_id[NUM_PIPES];
+  bit in_reset = 1;
+
+  function automatic int unsigned data_pattern(int packet_id, int index);
+    return (packet_id * 32'h9E37_79B9) ^ (index * 32'h85EB_CA6B) ^ 32'h5BD1_E995;
+  endfunction
+
+  function automatic void note_progress();
+    last_progress = cycle;
+  endfunction
+
+  // forget everything in flight; the block loses it at reset
+  function automatic void forget_state();
+    foreach (packets[id]) begin
+      if (packets[id].state == PKT_WAIT_VERDICT || packets[id].state == PKT_WAIT_ADDRESS ||
+          packets[id].state == PKT_QUEUED)
+        packets[id].state = PKT_LOST;
+    end
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      wait_verdict[p].delete();
+      wait_address[p].delete();
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) queue_list[q].delete();
+    for (int c = 0; c < NUM_CELLS; c++) begin
+      cell_state[c] = CELL_FREE;
+      cell_owner[c] = 0;
+      cell_ready_cycle[c] = 0;
+    end
+    reads.delete();
+    desc_ready_cycle = -1;
+    deq_ready_cycle = -1;
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      deq_busy[j] = 0;
+      deq_packet[j] = null;
+      deq_beat[j] = 0;
+    end
+    sbm_model_reset();
+  endfunction
+
+  function automatic int free_cell_count();
+    int count = 0;
+    for (int c = 0; c < NUM_CELLS; c++) if (cell_state[c] == CELL_FREE) count++;
+    return count;
+  endfunction
+
+  // random descriptor fields
+  function automatic int draw_port();
+    int weight;
+    case (port_mode)
+      1: return ($urandom_range(99) < 50) ? 0 : $urandom_range(7);
+      2: begin
+        weight = $urandom_range(2282);
+        for (int p = 0; p < NUM_PORTS; p++) begin
+          weight -= 840 / (p + 1);
+          if (weight < 0) return p;
+        end
+        return 7;
+      end
+      3: return fixed_port;
+      default: return $urandom_range(7);
+    endcase
+  endfunction
+
+  function automatic int draw_length();
+    int pick;
+    if ($urandom_range(99) < malformed_percent) begin
+      pick = $urandom_range(3);
+      return (pick == 0) ? 0 : (pick == 1) ? MAX_LENGTH + 1 : $urandom_range(16383, MAX_LENGTH + 1);
+    end
+    case (length_mode)
+      1: begin
+        pick = $urandom_range(99);
+        if (pick < 40) return 64;
+        if (pick < 55) return 129;
+        if (pick < 80) return $urandom_range(1500, 65);
+        return MAX_LENGTH;
+      end
+      2: return fixed_length;
+      3: return ($urandom_range(99) < 70) ? MAX_LENGTH : $urandom_range(MAX_LENGTH, 1);
+      default: return $urandom_range(MAX_LENGTH, 1);
+    endcase
+  endfunction
+
+  function automatic int draw_deq_class(int port);
+    int start = $urandom_range(7);
+    if ($urandom_range(99) < 80) begin
+      for (int k = 0; k < 8; k++) begin
+        int c = (start + k) % 8;
+        if (queue_list[port*8+c].size() != 0) return c;
+      end
+    end
+    return start;
+  endfunction
+
+  // descriptor and dequeue handshakes, verdicts, addresses, evictions
+  task automatic sample_reads();
+    int freed = 0;
+    while (reads.size() != 0 && reads[0].due <= cycle) begin
+      cell_read_t r = reads.pop_front();
+      check(cell_data[r.address] == data_pattern(r.packet_id, r.index), $sformatf(
+            "data of cell %0d read for packet %0d index %0d was overwritten", r.address, r.packet_id,
+            r.index));
+      check(cell_state[r.address] == CELL_READING, $sformatf("cell %0d changed owner while read",
+                                                          r.address));
+      cell_state[r.address] = CELL_FREE;
+      freed++;
+    end
+    if (freed != 0) model_result(sbm_model_free(cycle, freed), "free");
+  endtask
+
+  task automatic sample_evictions();
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      if (m_evict_valid[k]) begin
+        int queue = m_evict_queue[k*6+:6];
+        int first = m_evict_cell[k*CELL_W+:CELL_W];
+        int count = m_evict_cells[k*7+:7];
+        int owner = cell_owner[first];
+        sbm_packet pkt;
+        note_progress();
+        evict_events++;
+        if (first_evict_cycle < 0) first_evict_cycle = cycle;
+        last_evict_cycle = cycle;
+        check(PUSHOUT != 0, "eviction event in the drop-tail build");
+        check(cell_state[first] == CELL_QUEUED, $sformatf(
+              "eviction names cell %0d which is not queued (state %0d, packet %0d)", first,
+              cell_state[first], owner));
+        if (cell_state[first] != CELL_QUEUED) continue;
+        pkt = packets[owner];
+        check(pkt.queue == queue && pkt.addresses[0] == first && pkt.cells == count, $sformatf(
+              "eviction queue %0d cell %0d count %0d does not match packet %0d (queue %0d cell %0d count %0d)",
+              queue, first, count, pkt.id, pkt.queue, pkt.addresses[0], pkt.cells));
+        if (pkt.queue != queue || pkt.addresses[0] != first) continue;
+        for (int i = 0; i < queue_list[queue].size(); i++) begin
+          if (queue_list[queue][i] == pkt) begin
+            queue_list[queue].delete(i);
+            break;
+          end
+        end
+        pkt.state = PKT_EVICTED;
+        evicted_cells_of_queue[queue] += pkt.cells;
+        foreach (pkt.addresses[i]) begin
+          cell_state[pkt.addresses[i]] = CELL_FREE;
+          cell_ready_cycle[pkt.addresses[i]] = cycle + 1;
+        end
+        model_result(sbm_model_evict(cycle, pkt.id, queue, count), "eviction");
+      end
+    end
+  endtask
+
+  task automatic sample_dequeue();
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (m_deq_valid[j] && m_deq_ready[j]) begin
+        int address = m_deq_cell[j*CELL_W+:CELL_W];
+        int length = m_deq_length[j*14+:14];
+        int queue = j * 8 + deq_class_of[j];
+        bit first = m_deq_first[j];
+        bit last = m_deq_last[j];
+        note_progress();
+        check(deq_busy[j], $sformatf("dequeue beat on port %0d without a request", j));
+        if (!deq_busy[j]) continue;
+        if (deq_packet[j] == null) begin
+          check(first, $sformatf("port %0d response does not begin with first", j));
+          if (m_deq_empty[j]) begin
+            check(last && address == 0 && length == 0, $sformatf(
+                  "port %0d empty response needs last, cell 0 and length 0", j));
+            model_result(sbm_model_empty(cycle, queue), "empty response");
+            deq_busy[j] = 0;
+            continue;
+          end
+          check(queue_list[queue].size() != 0, $sformatf(
+                "port %0d class %0d answered a packet while no committed packet is queued", j,
+                deq_class_of[j]));
+          if (queue_list[queue].size() == 0) begin
+            deq_busy[j] = 0;
+            continue;
+          end
+          deq_packet[j] = queue_list[queue].pop_front();
+          deq_beat[j] = 0;
+          deq_packet[j].state = PKT_STARTED;
+          model_result(sbm_model_start(cycle, deq_packet[j].id), "dequeue start");
+        end else begin
+          check(!first && !m_deq_empty[j], $sformatf("port %0d first or empty inside a response",
+                                                     j));
+        end
+        begin
+          sbm_packet pkt = deq_packet[j];
+          int index = deq_beat[j];
+          check(index < pkt.cells, $sformatf("port %0d sent beat %0d of a %0d-cell packet", j,
+                                             index, pkt.cells));
+          if (index < pkt.cells) begin
+            check(address == pkt.addresses[index], $sformatf(
+                  "port %0d beat %0d of packet %0d: cell %0d, expected %0d (head of queue %0d)",
+                  j, index, pkt.id, address, pkt.addresses[index], queue));
+            check(length == pkt.length, $sformatf("port %0d length %0d, expected %0d", j, length,
+                                                  pkt.length));
+            check(last == (index == pkt.cells - 1), $sformatf(
+                  "port %0d last flag %0d on beat %0d of %0d", j, last, index, pkt.cells));
+            check(cell_state[address] == CELL_QUEUED && cell_owner[address] == pkt.id, $sformatf(
+                  "port %0d reads cell %0d not owned by packet %0d", j, address, pkt.id));
+            cell_state[address] = CELL_READING;
+            cell_ready_cycle[address] = cycle + READ_LATENCY;
+            reads.push_back('{due: cycle + READ_LATENCY, address: address, packet_id: pkt.id,
+                              index: index});
+          end
+          deq_beat[j]++;
+          if (last || deq_beat[j] >= pkt.cells) begin
+            deq_busy[j] = 0;
+            deq_packet[j] = null;
+            deliveries++;
+          end
+        end
+      end else if (m_deq_valid[j]) begin
+        check(deq_busy[j], $sformatf("dequeue valid on port %0d without a request", j));
+      end
+    end
+  endtask
+
+  task automatic sample_verdicts();
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (m_verdict_valid[p]) begin
+        int code = m_verdict_code[p*3+:3];
+        int victim_port = m_verdict_victim_port[p*3+:3];
+        int victim_class = m_verdict_victim_class[p*3+:3];
+        sbm_packet pkt;
+        note_progress();
+        check(wait_verdict[p].size() != 0, $sformatf("verdict on pipe %0d without a descriptor",
+                                                      p));
+        if (wait_verdict[p].size() == 0) continue;
+        pkt = wait_verdict[p].pop_front();
+        pkt.code = code;
+        pkt.victim_port = victim_port;
+        pkt.victim_class = victim_class;
+        pkt.verdict_cycle = cycle;
+        verdict_count[code]++;
+        check(cycle - pkt.handshake_cycle >= 1 && cycle - pkt.handshake_cycle <= VERDICT_WINDOW,
+              $sformatf("pipe %0d verdict %0d cycles after its descriptor", p,
+                        cycle - pkt.handshake_cycle));
+        check(pkt.malformed == (code == DROP_MALFORMED), $sformatf(
+              "packet %0d of length %0d got code %0d", pkt.id, pkt.length, code));
+        if (PUSHOUT != 0)
+          check(code == ADMIT || code == ADMIT_PUSHOUT || code == DROP_POLICY ||
+                code == DROP_MALFORMED, $sformatf("code %0d illegal in the push-out build", code));
+        else
+          check(code == ADMIT || code == DROP_THRESHOLD || code == DROP_MALFORMED, $sformatf(
+                "code %0d illegal in the drop-tail build", code));
+        if (code != ADMIT_PUSHOUT)
+          check(victim_port == 0 && victim_class == 0, $sformatf(
+                "victim fields %0d/%0d with code %0d", victim_port, victim_class, code));
+        else pushout_verdicts++;
+        model_result(sbm_model_verdict(cycle, p, pkt.id, pkt.port, pkt.cls, pkt.length, code,
+                                       victim_port, victim_class), "verdict");
+        if (code == ADMIT || code == ADMIT_PUSHOUT) begin
+          pkt.state = PKT_WAIT_ADDRESS;
+          wait_address[p].push_back(pkt);
+        end else begin
+          pkt.state = PKT_DROPPED;
+        end
+      end
+      if (wait_verdict[p].size() != 0 &&
+          cycle - wait_verdict[p][0].handshake_cycle > VERDICT_WINDOW) begin
+        check(0, $sformatf("pipe %0d packet %0d got no verdict within %0d cycles", p,
+                           wait_verdict[p][0].id, VERDICT_WINDOW));
+        void'(wait_verdict[p].pop_front());
+      end
+    end
+  endtask
+
+  task automatic take_address(sbm_packet pkt, int address);
+    check(cell_state[address] == CELL_FREE && cycle >= cell_ready_cycle[address], $sformatf(
+          "pipe %0d gives out cell %0d for packet %0d, which is not free (state %0d, owner %0d, free from %0d)",
+          pkt.pipe, address, pkt.id, cell_state[address], cell_owner[address], cell_ready_cycle[address]));
+    cell_state[address] = CELL_IN_FLIGHT;
+    cell_owner[address] = pkt.id;
+    cell_data[address] = data_pattern(pkt.id, pkt.addresses.size());
+    pkt.addresses.push_back(address);
+  endtask
+
+  task automatic sample_addresses();
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (m_wr_valid[p] && m_wr_ready[p]) begin
+        int count = m_wr_count[p*2+:2];
+        sbm_packet pkt;
+        note_progress();
+        check(wait_address[p].size() != 0, $sformatf(
+              "pipe %0d write addresses without an admitted packet", p));
+        if (wait_address[p].size() == 0) continue;
+        pkt = wait_address[p][0];
+        check(count == 1 || count == 2, $sformatf("pipe %0d beat count %0d", p, count));
+        check(pkt.addresses.size() + count <= pkt.cells, $sformatf(
+              "pipe %0d beat overruns packet %0d (%0d cells)", p, pkt.id, pkt.cells));
+        take_address(pkt, m_wr_cell0[p*CELL_W+:CELL_W]);
+        if (count == 2) take_address(pkt, m_wr_cell1[p*CELL_W+:CELL_W]);
+        check(m_wr_last[p] == (pkt.addresses.size() >= pkt.cells), $sformatf(
+              "pipe %0d last flag %0d after %0d of %0d cells", p, m_wr_last[p],
+              pkt.addresses.size(), pkt.cells));
+        if (m_wr_last[p] || pkt.addresses.size() >= pkt.cells) begin
+          void'(wait_address[p].pop_front());
+          pkt.state = PKT_QUEUED;
+          pkt.commit_cycle = cycle;
+          foreach (pkt.addresses[i]) cell_state[pkt.addresses[i]] = CELL_QUEUED;
+          queue_list[pkt.queue].push_back(pkt);
+          model_result(sbm_model_commit(cycle, pkt.id), "commit");
+        end
+      end
+    end
+  endtask
+
+  task automatic sample_descriptors();
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (s_desc_valid[p] && s_desc_ready[p]) begin
+        sbm_packet pkt = new(next_packet_id, p, s_desc_port[p*3+:3], s_desc_class[p*3+:3],
+                             s_desc_length[p*14+:14], cycle);
+        next_packet_id++;
+        desc_packet_id[p] = pkt.id;
+        packets[pkt.id] = pkt;
+        wait_verdict[p].push_back(pkt);
+        if (pkt.malformed) malformed_sent++;
+        note_progress();
+      end
+    end
+  endtask
+
+  task automatic sample_requests();
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      if (s_deq_valid[j] && s_deq_ready[j]) begin
+        deq_busy[j] = 1;
+        deq_packet[j] = null;
+        deq_class_of[j] = s_deq_class[j*3+:3];
+        deq_request_cycle[j] = cycle;
+        note_progress();
+        model_result(sbm_model_request(cycle, j, deq_class_of[j]), "dequeue request");
+      end
+    end
+  endtask
+
+  task automatic check_reset_outputs();
+    check(s_desc_ready == 0 && s_deq_ready == 0 && m_verdict_valid == 0 && m_wr_valid == 0 &&
+          m_deq_valid == 0 && m_evict_valid == 0, "valid or ready output high in reset");
+  endtask
+
+  function automatic void dump_state();
+    for (int p = 0; p < NUM_PIPES; p++)
+      $display("pipe %0d: valid %0b ready %0b, %0d wait verdict, %0d wait addresses, wr valid %0b",
+               p, s_desc_valid[p], s_desc_ready[p], wait_verdict[p].size(),
+               wait_address[p].size(), m_wr_valid[p]);
+    for (int j = 0; j < NUM_PORTS; j++)
+      $display("port %0d: request valid %0b ready %0b, busy %0b, class %0d, beat valid %0b ready %0b",
+               j, s_deq_valid[j], s_deq_ready[j], deq_busy[j], deq_class_of[j], m_deq_valid[j],
+               m_deq_ready[j]);
+    $display("scoreboard free cells %0d", free_cell_count());
+  endfunction
+
+  // next values of the driven inputs
+  task automatic drive_inputs();
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      bit take = s_desc_valid[p] && s_desc_ready[p] && rst_n;
+      if (!s_desc_valid[p] || take) begin
+        descriptor_t d;
+        bit offer = 0;
+        if (directed_desc[p].size() != 0) begin
+          d = directed_desc[p].pop_front();
+          offer = 1;
+        end else if (desc_random && $urandom_range(99) < desc_load) begin
+          d.port = draw_port();
+          d.cls = (class_mode == 1) ? fixed_class : $urandom_range(7);
+          d.length = draw_length();
+          offer = 1;
+        end
+        s_desc_valid[p] <= offer;
+        if (offer) begin
+          s_desc_port[p*3+:3] <= d.port;
+          s_desc_class[p*3+:3] <= d.cls;
+          s_desc_length[p*14+:14] <= d.length;
+        end
+      end
+      m_wr_ready[p] <= ($urandom_range(99) < wr_ready_percent[p]);
+    end
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      bit take = s_deq_valid[j] && s_deq_ready[j] && rst_n;
+      if (!s_deq_valid[j] || take) begin
+        bit offer = 0;
+        int cls = 0;
+        if (directed_deq[j].size() != 0) begin
+          cls = directed_deq[j].pop_front();
+          offer = 1;
+        end else if (deq_random && $urandom_range(99) < deq_load) begin
+          cls = draw_deq_class(j);
+          offer = 1;
+        end
+        s_deq_valid[j] <= offer;
+        if (offer) s_deq_class[j*3+:3] <= cls;
+      end
+      m_deq_ready[j] <= ($urandom_range(99) < deq_ready_percent[j]);
+    end
+  endtask
+
+  always @(posedge clk) begin
+    cycle++;
+    if (rst_n && s_desc_ready == 4'hF && desc_ready_cycle < 0) desc_ready_cycle = cycle;
+    if (rst_n && s_deq_ready == 8'hFF && deq_ready_cycle < 0) deq_ready_cycle = cycle;
+    if (!rst_n) begin
+      // the reset takes effect at the first edge that samples it
+      reset_cycles++;
+      if (reset_cycles >= 2) check_reset_outputs();
+      note_progress();
+    end else begin
+      reset_cycles = 0;
+      active_cycles++;
+      if (s_desc_ready[0]) desc_ready_cycles++;
+      sample_reads();
+      sample_evictions();
+      sample_dequeue();
+      sample_verdicts();
+      sample_addresses();
+      sample_descriptors();
+      sample_requests();
+      sbm_model_tick(cycle);
+    end
+    drive_inputs();
+    if (cycle > cycle_limit) begin
+      check(0, $sformatf("test %s exceeded %0d cycles", test_name, cycle_limit));
+      report_summary();
+      $finish;
+    end
+    if (cycle - last_progress > watchdog_limit) begin
+      dump_state();
+      check(0, $sformatf("watchdog: no progress for %0d cycles in test %s", watchdog_limit,
+                         test_name));
+      report_summary();
+      $finish;
+    end
+  end
+
+  // apb access, setup then access phase
+  task automatic apb_access(input bit write, input int address, input int unsigned wdata,
+                            output int unsigned rdata, output bit error);
+    s_apb_psel <= 1'b1;
+    s_apb_penable <= 1'b0;
+    s_apb_pwrite <= write;
+    s_apb_paddr <= address;
+    s_apb_pwdata <= wdata;
+    s_apb_pstrb <= write ? 4'hF : 4'h0;
+    @(posedge clk);
+    s_apb_penable <= 1'b1;
+    @(posedge clk);
+    check(s_apb_pready, "apb pready low");
+    rdata = s_apb_prdata;
+    error = s_apb_pslverr;
+    s_apb_psel <= 1'b0;
+    s_apb_penable <= 1'b0;
+    s_apb_pwrite <= 1'b0;
+  endtask
+
+  task automatic apb_read(input int address, output int unsigned rdata);
+    bit error;
+    apb_access(0, address, 0, rdata, error);
+    check(!error, $sformatf("apb read of 0x%03x failed", address));
+  endtask
+
+  task automatic apb_write(input int address, input int unsigned wdata, input bit expect_error);
+    int unsigned rdata;
+    bit error;
+    apb_access(1, address, wdata, rdata, error);
+    check(error == expect_error, $sformatf("apb write of 0x%03x: pslverr %0d, expected %0d",
+                                           address, error, expect_error));
+    if (!error && address >= REG_RESV && address < REG_RESV + 32)
+      sbm_model_set_resv((address - REG_RESV) / 4, wdata & 32'h1FFFF);
+    if (!error && address >= REG_ALPHA && address < REG_ALPHA + 32)
+      sbm_model_set_alpha((address - REG_ALPHA) / 4, $signed(wdata[3:0]));
+  endtask
+
+  task automatic wait_cycles(int count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  // first posedge with rst_n high is the first cycle after reset
+  task automatic apply_reset(int length);
+    @(posedge clk);
+    rst_n <= 1'b0;
+    s_apb_psel <= 1'b0;
+    s_apb_penable <= 1'b0;
+    @(posedge clk);
+    forget_state();
+    in_reset = 1;
+    repeat (length - 1) @(posedge clk);
+    rst_n <= 1'b1;
+  endtask
+
+  task automatic wait_initialization();
+    int start = cycle;
+    while (s_desc_ready !== 4'hF || s_deq_ready !== 8'hFF) @(posedge clk);
+    in_reset = 0;
+    $display("[%0d] initialization took %0d cycles", cycle, cycle - start);
+  endtask
+
+  // directed traffic
+  function automatic void send(int pipe, int port, int cls, int length);
+    descriptor_t d;
+    d.port = port;
+    d.cls = cls;
+    d.length = length;
+    directed_desc[pipe].push_back(d);
+  endfunction
+
+  function automatic bit ingress_idle();
+    for (int p = 0; p < NUM_PIPES; p++)
+      if (directed_desc[p].size() != 0 || s_desc_valid[p] || wait_verdict[p].size() != 0 ||
+          wait_address[p].size() != 0)
+        return 0;
+    return 1;
+  endfunction
+
+  task automatic wait_ingress_idle();
+    @(posedge clk);
+    while (!ingress_idle()) @(posedge clk);
+  endtask
+
+  // fill queue port/class with packets covering cells, rounded into full packets
+  task automatic fill_queue(int port, int cls, int cells, int packet_cells);
+    int pipe = 0;
+    while (cells > 0) begin
+      int n = (cells < packet_cells) ? cells : packet_cells;
+      send(pipe, port, cls, n * 128);
+      pipe = (pipe + 1) % NUM_PIPES;
+      cells -= n;
+    end
+    wait_ingress_idle();
+  endtask
+
+  task automatic settle();
+    wait_cycles(COMMIT_WINDOW + START_WINDOW + 8);
+  endtask
+
+  function automatic int last_code(int packet_id);
+    return packets[packet_id].code;
+  endfunction
+
+  function automatic int queue_cells(int queue);
+    int total = 0;
+    for (int i = 0; i < queue_list[queue].size(); i++) total += queue_list[queue][i].cells;
+    return total;
+  endfunction
+
+  // dequeue one packet or empty response of port/class and wait for it
+  task automatic dequeue_one(int port, int cls);
+    directed_deq[port].push_back(cls);
+    @(posedge clk);
+    while (directed_deq[port].size() != 0 || s_deq_valid[port] || deq_busy[port])
+      @(posedge clk);
+  endtask
+
+  function automatic int fill_packets_live();
+    int total = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) total += queue_list[q].size();
+    return total;
+  endfunction
+
+  // dequeue everything, then wait out the staleness windows
+  task automatic drain();
+    int rounds = 0;
+    desc_random = 0;
+    deq_random = 0;
+    for (int p = 0; p < NUM_PIPES; p++) wr_ready_percent[p] = 100;
+    for (int j = 0; j < NUM_PORTS; j++) deq_ready_percent[j] = 100;
+    wait_ingress_idle();
+    while (fill_packets_live() != 0) begin
+      for (int j = 0; j < NUM_PORTS; j++) begin
+        if (!deq_busy[j] && !s_deq_valid[j] && directed_deq[j].size() == 0) begin
+          for (int c = 0; c < 8; c++) begin
+            if (queue_list[j*8+c].size() != 0) begin
+              directed_deq[j].push_back(c);
+              break;
+            end
+          end
+        end
+      end
+      @(posedge clk);
+    end
+    for (int j = 0; j < NUM_PORTS; j++)
+      while (deq_busy[j] || s_deq_valid[j] || directed_deq[j].size() != 0) @(posedge clk);
+    wait_cycles(READ_LATENCY + FREE_WINDOW + SURPLUS_WINDOW + 16);
+  endtask
+
+  task automatic check_all_free(string when);
+    int unsigned free_cells;
+    int free_now = free_cell_count();
+    check(free_now == NUM_CELLS, $sformatf("%s: scoreboard holds %0d of %0d cells free", when,
+                                           free_now, NUM_CELLS));
+    apb_read(REG_FREE_CELLS, free_cells);
+    check(free_cells == NUM_CELLS, $sformatf("%s: FREE_CELLS reads %0d, expected %0d", when,
+                                             free_cells, NUM_CELLS));
+  endtask
+
+  // after a drain, exactly NUM_CELLS cells must be admitted without push-out
+  task automatic leak_check();
+    int ids[$];
+    int remaining = NUM_CELLS;
+    int pipe = 0;
+    int port = 0;
+    int evictions_before = evict_events;
+    for (int c = 0; c < 8; c++) apb_write(REG_RESV + 4 * c, 0, 0);
+    wait_cycles(8);
+    while (remaining > 0) begin
+      int n = (remaining < MAX_CELLS) ? remaining : MAX_CELLS;
+      ids.push_back(next_packet_id + ids.size());
+      send(pipe, port, $urandom_range(7), n * 128);
+      pipe = (pipe + 1) % NUM_PIPES;
+      port = (port + 1) % NUM_PORTS;
+      remaining -= n;
+    end
+    wait_ingress_idle();
+    settle();
+    foreach (packets[id]) begin
+      if (id >= ids[0] && packets[id].code != ADMIT)
+        check(0, $sformatf("leak check: packet %0d of %0d cells got code %0d", id,
+                           packets[id].cells, packets[id].code));
+    end
+    check(evict_events == evictions_before, "leak check: push-out while filling the buffer");
+    check(free_cell_count() == 0, $sformatf("leak check: %0d cells still free",
+                                            free_cell_count()));
+    drain();
+    check_all_free("after leak check");
+  endtask
+
+  task automatic finish_test();
+    drain();
+    check_all_free("after drain");
+    leak_check();
+  endtask
+
+  // traffic profiles
+  task automatic random_traffic(int cycles, int load, int wr_percent, int deq_percent,
+                                int deq_request_load);
+    desc_random = 1;
+    desc_load = load;
+    deq_random = 1;
+    deq_load = deq_request_load;
+    for (int p = 0; p < NUM_PIPES; p++) wr_ready_percent[p] = wr_percent;
+    for (int j = 0; j < NUM_PORTS; j++) deq_ready_percent[j] = deq_percent;
+    wait_cycles(cycles);
+    desc_random = 0;
+    deq_random = 0;
+  endtask
+
+  task automatic print_statistics();
+    int verdicts = sbm_model_count(COUNT_VERDICTS);
+    int pushouts = sbm_model_count(COUNT_PUSHOUT_VERDICTS);
+    real verdict_rate = (verdicts == 0) ? 0.0 :
+        real'(sbm_model_count(COUNT_VERDICT_DEVIATIONS)) / verdicts;
+    real port_rate = (pushouts == 0) ? 0.0 :
+        real'(sbm_model_count(COUNT_PORT_DEVIATIONS)) / pushouts;
+    real inversions = (pushouts == 0) ? 0.0 :
+        real'(sbm_model_count(COUNT_INVERSIONS)) / pushouts;
+    $display("verdicts %0d: admit %0d, push-out %0d, policy drop %0d, malformed %0d", verdicts,
+             verdict_count[ADMIT], verdict_count[ADMIT_PUSHOUT], verdict_count[DROP_POLICY],
+             verdict_count[DROP_MALFORMED]);
+    $display("evictions %0d, deliveries %0d, model checks %0d", evict_events, deliveries,
+             sbm_model_count(COUNT_CHECKS));
+    $display("verdict deviation rate %0.4f, victim port deviation rate %0.4f",
+             verdict_rate, port_rate);
+    $display("inversions per push-out %0.4f", inversions);
+    $display("descriptor ready in %0d of %0d cycles out of reset", desc_ready_cycles,
+             active_cycles);
+  endtask
+
+  `include "sbm_tb_tests.svh"
+
+  initial begin
+    s_desc_valid = 0;
+    s_desc_port = 0;
+    s_desc_class = 0;
+    s_desc_length = 0;
+    m_wr_ready = 0;
+    s_deq_valid = 0;
+    s_deq_class = 0;
+    m_deq_ready = 0;
+    s_apb_psel = 0;
+    s_apb_penable = 0;
+    s_apb_pwrite = 0;
+    s_apb_paddr = 0;
+    s_apb_pwdata = 0;
+    s_apb_pstrb = 0;
+    s_apb_pprot = 0;
+    for (int p = 0; p < NUM_PIPES; p++) wr_ready_percent[p] = 100;
+    for (int j = 0; j < NUM_PORTS; j++) deq_ready_percent[j] = 100;
+    watchdog_limit = NUM_CELLS / 2 + 4000;
+    if (!$value$plusargs("CYCLE_LIMIT=%d", cycle_limit)) cycle_limit = 400000 + 8 * NUM_CELLS;
+    if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
+    sbm_model_init(NUM_CELLS, READ_LATENCY, PUSHOUT);
+    apply_reset(8);
+    wait_initialization();
+    run_test(test_name);
+    print_statistics();
+    report_summary();
+    $finish;
+  end
+
+endmodule
