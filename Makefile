@@ -10,6 +10,7 @@ TEST ?=
 SEED ?=
 
 include tools/tools.mk
+include formal/formal.mk
 
 TOP ?= sbm_top
 BUILDS := po dt

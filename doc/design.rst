@@ -146,7 +146,10 @@ Occupancy
 A start request of port ``j`` for class ``c`` names queue ``q = 8j + c`` and
 is granted in the same cycle when ``lm_head_valid[q]`` is set and
 ``lm_head_cells[q] <= elig(q)``. A denied request is answered empty by the
-dequeue unit. Per cycle and queue, occupancy applies
+dequeue unit. The grant does not subtract a surplus reported in the same
+cycle. A surplus is non-zero only when the reported packet covers every
+outstanding claim of its queue, so the stale count can only let a packet
+start that no claim needs. Per cycle and queue, occupancy applies
 ``len += admitted - taken - started - surplus`` and
 ``elig += committed - taken - started - surplus``. ``m_queue_nonempty`` is the
 grant condition, registered. The link memory updates ``lm_head_valid`` and
@@ -161,7 +164,7 @@ Free-cell manager
 ``tr_alloc_req``         >fc     4                 Pipe wants one cell.
 ``tr_alloc_queue``       >fc     4x6               For this queue.
 ``fc_alloc_grant``       fc>     4                 Request taken this cycle.
-``fc_alloc_valid``       fc>     4                 Cell delivered, two cycles after
+``fc_alloc_valid``       fc>     4                 Cell delivered, three cycles after
                                                    the grant.
 ``fc_alloc_cell``        fc>     4xCW
 ``dq_free_valid``        >fc     8                 Free run from a dequeue port.
