@@ -252,14 +252,28 @@ module sbm_link_mem #(
     dq_read_valid, walk_link_request, detach_link_request, commit_link_request, build_write_valid
   };
 
+  // queue-state engines go ahead of run writes and dequeue reads, so a
+  // commit's latency stays bounded under load; they are never busy for long
+  wire urgent_commit = commit_link_request;
+  wire urgent_walk = walk_link_request && !urgent_commit;
+  wire urgent_detach = detach_link_request && !urgent_commit && !urgent_walk;
+  wire [LINK_CLIENTS-1:0] urgent_grant = {
+    {PORTS{1'b0}}, urgent_walk, urgent_detach, urgent_commit, {PIPES{1'b0}}
+  };
+  wire urgent = urgent_commit || urgent_walk || urgent_detach;
+  wire [LINK_CLIENTS-1:0] shared_request = urgent ? {LINK_CLIENTS{1'b0}} : link_request;
+  wire [LINK_CLIENTS-1:0] shared_grant;
+
   sbm_link_arbiter #(
       .CLIENTS(LINK_CLIENTS)
   ) u_link_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(link_request),
-      .grant  (link_grant)
+      .request(shared_request),
+      .grant  (shared_grant)
   );
+
+  assign link_grant = urgent ? urgent_grant : shared_grant;
 
   always @* begin
     link_index = {LINK_INDEX_W{1'b0}};
@@ -573,7 +587,7 @@ module sbm_link_mem #(
       .done_last        (lm_detach_last)
   );
 
-  assign lm_detach_done  = detach_done;
+  assign lm_detach_done = detach_done;
 
   // eviction walk
   wire              walk_apply;
