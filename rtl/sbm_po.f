@@ -19,3 +19,6 @@ rtl/sbm_ram_sp.v
 rtl/sbm_stats.v
 rtl/sbm_top.v
 rtl/sbm_tree_pipe.v
+rtl/models/fakeram7_2048x39.v
+rtl/models/fakeram7_256x32.v
+rtl/models/fakeregfile_128x64.v

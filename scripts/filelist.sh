@@ -8,6 +8,7 @@ DT_LINE=-GPUSHOUT=0
 
 sources() {
   find rtl -maxdepth 1 -name '*.v' | LC_ALL=C sort
+  find rtl/models -maxdepth 1 -name '*.v' 2>/dev/null | LC_ALL=C sort
 }
 
 write_list() {
