@@ -12,3 +12,5 @@ TOOL_COMMANDS := poppy gatesyn laypnr eqcheck
 tool-versions:
 	@for tool in $(TOOL_COMMANDS); do $$tool --version 2>&1 | head -n 1; done
 .PHONY: tool-versions
+
+include tools/synth.mk

@@ -1,0 +1,12 @@
+# synthesis of the full-size block: make synth
+include syn/synth.mk
+
+SYNTH ?= tools/synth.sh
+
+synth:
+	@SYNTH_TOP='$(SYNTH_TOP)' SYNTH_LIST='$(SYNTH_LIST)' SYNTH_PARAMETERS='$(SYNTH_PARAMETERS)' \
+		SYNTH_SDC='$(SYNTH_SDC)' SYNTH_CELL_LIBS='$(SYNTH_CELL_LIBS)' \
+		SYNTH_MACRO_LIBS='$(SYNTH_MACRO_LIBS)' SYNTH_MODEL_DIR='$(SYNTH_MODEL_DIR)' \
+		SYNTH_DONT_USE='$(SYNTH_DONT_USE)' SYNTH_THREADS='$(JOBS)' \
+		$(SYNTH) $(SYNTH_OUT)
+.PHONY: synth
