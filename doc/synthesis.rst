@@ -1,0 +1,134 @@
+Saone-SBM synthesis
+===================
+
+The block is synthesized flat at full size (``NUM_CELLS`` = 65536,
+``PUSHOUT`` = 1) for the ASAP7 platform at its slow corner, with one core
+clock of 400 MHz. Arrays above 4,096 bits are built from the platform's RAM
+macros inside the RAM wrappers, and every smaller array stays in flops.
+``make synth`` runs the step, writes the netlist and reports under
+``build/synth/`` and prints a summary. The tool commands behind the target
+are described in ``tools/README.rst``.
+
+RAM mapping
+-----------
+
+``sbm_ram_sp`` and ``sbm_ram_1r1w`` choose their build from ``WIDTH`` and
+``DEPTH`` at elaboration. At or below 4,096 bits the array is a behavioural
+register array. Above it the array is tiled from macros in rows (depth) and
+columns (width), and the address bits above the macro depth select the row.
+
+The single-port macros have no write mask, so columns are written with whole
+words and the unused top bits of the last column are written as zero. A
+single-port wrapper uses ``fakeram7_2048x39`` when it is deeper than 256
+words and ``fakeram7_256x32`` otherwise.
+
+The one-read one-write wrapper uses ``fakeregfile_128x64``, which has a bit
+write mask. Narrow entries are packed into the 64-bit macro word (the largest
+power of two of entries that fits), the write data is copied to every lane and
+the mask enables only the addressed lane. The chunk masks (16384 x 5 bits)
+would take 81,920 flops and a 16384-way read multiplexer as registers, so they
+are held in 16 macros with eight entries a word instead.
+
+Read data leave the macros one cycle after the read and pass through a row
+select (and a lane select in the one-read one-write wrapper), both AND-OR
+trees steered by one-hot registers of the read. The macro outputs are not
+defined after a write or an idle cycle, so each wrapper holds the last read
+word in a register and shows it until the next read. The wrappers keep the
+behaviour of the register arrays exactly: read latency 1, read data held
+between reads, and the old contents on a read of the address being written.
+
+============================ ============= ============ ========================= ======
+Instance                     Wrapper       Words x bits Macro                     Macros
+============================ ============= ============ ========================= ======
+``link_mem.u_link_ram``      sbm_ram_sp    65536 x 54   ``fakeram7_2048x39``      32 x 2
+``link_mem.u_record_ram``    sbm_ram_sp    65536 x 30   ``fakeram7_2048x39``      32 x 1
+``free_cells.u_list_ram``    sbm_ram_1r1w  16384 x 14   ``fakeregfile_128x64``    32
+``free_cells.u_mask_ram``    sbm_ram_1r1w  16384 x 5    ``fakeregfile_128x64``    16
+============================ ============= ============ ========================= ======
+
+The second column of the link RAM holds bits 39 to 53 of the run entry, which
+are part of the ``prev2`` field. No logic reads that field, so synthesis
+removes those 32 macros and the netlist holds 112 macros instead of 144.
+
+Simulation models
+-----------------
+
+The models in ``rtl/models/`` are written from the pin lists of the macros'
+LEF and Liberty views. Enables and the write mask are taken as active high.
+A read of the word being written returns its old contents, and the read data
+are driven unknown after any cycle that is not a read, so that a wrapper that
+samples them at another time fails in simulation. The file lists of the design
+carry the models, and synthesis leaves them out so that the macros stay
+library cells.
+
+Constraints
+-----------
+
+The constraints are in ``syn/sbm_top.sdc`` and the settings (top, parameters,
+libraries, cells not to use) in ``syn/synth.mk``.
+
+==================== ============================================================
+Item                 Value
+==================== ============================================================
+Clock                ``core_clk`` on ``clk``, period 2500 ps
+Input delay          500 ps maximum, 50 ps minimum, every input but ``clk``
+Output delay         500 ps maximum, 50 ps minimum, every output
+Reset                ``rst_n`` is a false path before placement, because its net
+                     is not buffered yet
+Standard cells       ASAP7 RVT, slow corner (SS), NLDM
+Macros               Liberty views of the three macros above
+Cells not used       ``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``
+==================== ============================================================
+
+Results
+-------
+
+These are the figures of the first run, as ``make synth`` measured them.
+Slack is timed with an ideal clock and wire loads by fan-out. The estimate of
+the layout that synthesis also makes (wires, clock tree, port buffers) puts
+the miss at 20,983 ps.
+
+========================== ==================
+Figure                     Value
+========================== ==================
+Worst setup slack          -25,408 ps
+Total negative slack       -112,520,163 ps
+Cells, macros included     275,785
+Registers                  31,936
+Area, total                262,307 um2
+Area of macros             227,856 um2
+Area of standard cells     34,451 um2
+Macros                     112 (64 ``fakeram7_2048x39``, 48 ``fakeregfile_128x64``)
+========================== ==================
+
+One group of paths misses the clock by about ten periods. Synthesis then aims
+at the reachable period for the whole clock rather than 2500 ps, so every
+other slack below is pessimistic and must be measured again once that path is
+pipelined.
+
+Worst paths by unit
+-------------------
+
+The table gives the worst path between each pair of units that has negative
+slack, and the number of endpoints whose worst path runs between them.
+``pushout`` is ``gen_pushout.pushout``, and ``ports`` are the block's ports.
+
+============= ============= ============ ========= ===============================================
+From          To            Slack (ps)   Endpoints Worst path
+============= ============= ============ ========= ===============================================
+pushout       occupancy     -25,408      2312      ``event_valid_reg`` to ``plen_reg[15]``
+pushout       admit         -24,604      1218      ``event_valid_reg`` to ``free_reg[16]``
+pushout       addr_tree     -24,088      1765      ``event_valid_reg`` to a request FIFO entry
+pushout       stats         -23,926      15        ``event_valid_reg`` to ``admit_lane_reg[3]``
+csr           occupancy     -11,980      1         ``resv_reg[85]`` to ``unused_reg[16]``
+occupancy     occupancy     -11,155      62        ``len_reg[0]`` to ``unused_reg[15]``
+addr_tree     free_cells    -993         222       request FIFO ``rd_ptr_reg[2]`` to ``list_count_reg[14]``
+link_mem      link_mem      -892         11117     ``u_detach.state_reg[0]`` to the packet RAM address
+free_cells    free_cells    -409         6583      ``donor_queue_reg[5]`` to ``stage1_cell_reg[6]``
+ports         csr           -383         273       ``s_apb_paddr[3]`` to ``refused_reg``
+link_mem      pushout       -72          2352      ``u_detach.state_reg[0]`` to ``run_buffer``
+============= ============= ============ ========= ===============================================
+
+All other unit pairs meet the clock in this run. The full list is in
+``build/synth/units.rpt``, and the ten worst paths in detail are in
+``build/synth/paths.rpt``.

@@ -1,0 +1,25 @@
+# synthesis settings of sbm_top
+
+SYNTH_TOP := sbm_top
+SYNTH_LIST := rtl/sbm_po.f
+SYNTH_PARAMETERS := NUM_CELLS=65536 PUSHOUT=1
+SYNTH_SDC := syn/sbm_top.sdc
+SYNTH_OUT = $(BUILD)/synth
+
+# slow corner of the platform, standard cells first since the first library sets the units
+SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7
+SYNTH_LIB_DIR = $(SYNTH_PLATFORM)/lib/NLDM
+SYNTH_CELL_LIBS = \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_AO_RVT_SS_nldm_211120.lib.gz \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_INVBUF_RVT_SS_nldm_220122.lib.gz \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_OA_RVT_SS_nldm_211120.lib.gz \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	$(SYNTH_LIB_DIR)/asap7sc7p5t_SIMPLE_RVT_SS_nldm_211120.lib.gz
+
+# macros that the RAM wrappers instantiate; their simulation models are not synthesized
+SYNTH_MACROS := fakeram7_2048x39 fakeram7_256x32 fakeregfile_128x64
+SYNTH_MACRO_LIBS = $(foreach macro,$(SYNTH_MACROS),$(SYNTH_LIB_DIR)/$(macro).lib)
+SYNTH_MODEL_DIR := rtl/models
+
+# the platform's own list of cells kept out of synthesis
+SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
