@@ -231,7 +231,6 @@ module sbm_link_mem #(
 
   // rams and their arbiters
 
-  wire [LINK_CLIENTS-1:0] link_request;
   wire [LINK_CLIENTS-1:0] link_grant;
   reg  [       PORTS-1:0] link_return_reg;
   reg  [LINK_INDEX_W-1:0] link_index;
@@ -248,12 +247,9 @@ module sbm_link_mem #(
   wire                    walk_link_request;
   wire [      CELL_W-1:0] walk_link_addr;
 
-  assign link_request = {
-    dq_read_valid, walk_link_request, detach_link_request, commit_link_request, build_write_valid
-  };
-
-  // queue-state engines go ahead of run writes and dequeue reads, so a
-  // commit's latency stays bounded under load; they are never busy for long
+  // queue-state engines and the shared clients take turns when both ask, so
+  // a commit is not queued behind twelve run writers and dequeue readers,
+  // and a dequeue read still waits for at most two rounds of the others
   wire urgent_commit = commit_link_request;
   wire urgent_walk = walk_link_request && !urgent_commit;
   wire urgent_detach = detach_link_request && !urgent_commit && !urgent_walk;
@@ -261,7 +257,10 @@ module sbm_link_mem #(
     {PORTS{1'b0}}, urgent_walk, urgent_detach, urgent_commit, {PIPES{1'b0}}
   };
   wire urgent = urgent_commit || urgent_walk || urgent_detach;
-  wire [LINK_CLIENTS-1:0] shared_request = urgent ? {LINK_CLIENTS{1'b0}} : link_request;
+  wire [LINK_CLIENTS-1:0] shared_request = {dq_read_valid, 3'b000, build_write_valid};
+  wire shared = |shared_request;
+  reg shared_turn_reg;
+  wire urgent_wins = urgent && !(shared && shared_turn_reg);
   wire [LINK_CLIENTS-1:0] shared_grant;
 
   sbm_link_arbiter #(
@@ -269,11 +268,16 @@ module sbm_link_mem #(
   ) u_link_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(shared_request),
+      .request(urgent_wins ? {LINK_CLIENTS{1'b0}} : shared_request),
       .grant  (shared_grant)
   );
 
-  assign link_grant = urgent ? urgent_grant : shared_grant;
+  assign link_grant = urgent_wins ? urgent_grant : shared_grant;
+
+  always @(posedge clk) begin
+    if (!rst_n) shared_turn_reg <= 1'b0;
+    else if (urgent && shared) shared_turn_reg <= !shared_turn_reg;
+  end
 
   always @* begin
     link_index = {LINK_INDEX_W{1'b0}};

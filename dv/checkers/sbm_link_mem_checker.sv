@@ -81,14 +81,15 @@ module sbm_link_mem_checker #(
     ));
   end
 
-  // bounded progress: round-robin ram access, one packet's walk per lock
+  // bounded progress: the shared clients alternate with the queue-state
+  // engines and take turns among twelve, one packet's walk per lock
   a_walk_progress :
   assert property (po_evict_valid && lm_evict_ready |-> ##[1:2047]
       (lm_evict_run_valid && lm_evict_run_first));
 
   for (genvar port = 0; port < 8; port++) begin : g_progress
     a_read_granted :
-    assert property (dq_read_valid[port] |-> ##[0:14] lm_read_ready[port]);
+    assert property (dq_read_valid[port] |-> ##[0:26] lm_read_ready[port]);
     a_detach_progress :
     assert property (dq_detach_valid[port] |-> ##[0:4095] lm_detach_done[port]);
   end
