@@ -68,7 +68,8 @@ module sbm_csr #(
   localparam [DATA_W-1:0] ID_VALUE = `SBM_ID_VALUE;
   localparam [DATA_W-1:0] BUILD_VALUE = (((PUSHOUT != 0) ? 1 : 0) << BUILD_PUSHOUT_LSB) |
       ((CELL_W % 32) << BUILD_CELL_W_LSB) | ((READ_LATENCY % 16) << BUILD_LATENCY_LSB);
-  localparam [TOTAL_W-1:0] RESV_LIMIT = NUM_CELLS / CLASSES;
+  localparam integer RESV_LIMIT_CELLS = NUM_CELLS / CLASSES;
+  localparam [TOTAL_W-1:0] RESV_LIMIT = RESV_LIMIT_CELLS[TOTAL_W-1:0];
 
   // counter kinds on the statistics read port
   localparam [1:0] KIND_ADMITS = 2'd0;
