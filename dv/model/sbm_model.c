@@ -14,8 +14,8 @@
 
 #define FREE_WINDOW 64
 #define SURPLUS_WINDOW 200
-#define COMMIT_WINDOW 160
-#define START_WINDOW 16
+#define COMMIT_WINDOW 2048
+#define START_WINDOW 256
 #define RESV_WINDOW 4
 #define VICTIM_WINDOW 16
 
@@ -60,6 +60,7 @@ struct entry {
 /* a push-out verdict, kept while its claims may still be evicted */
 struct record {
   int port;
+  int cls;
   int allowed;
   int potential;
   int exact_port;
@@ -67,7 +68,6 @@ struct record {
   int total;
   int live;
   int cycle;
-  int last_cycle;
   int active;
 };
 
@@ -96,6 +96,7 @@ struct deque {
 struct snapshot {
   int cycle;
   int len[QUEUES];
+  int short_len[QUEUES];
   int resv[CLASSES];
   int alpha[CLASSES];
 };
@@ -466,6 +467,21 @@ static int recent_commits(int queue, int oldest) {
   return sum;
 }
 
+/* potential of a port, no more than its committed cells beyond its claims */
+static int port_potential(int port) {
+  int sum = 0;
+  int room = 0;
+  int c;
+  int k;
+  for (k = 0; k < model->active_count; k++)
+    if (model->records[model->active[k]].port == port) sum += model->records[model->active[k]].potential;
+  for (c = 0; c < CLASSES; c++)
+    room += model->committed[port * CLASSES + c] - model->claim[port * CLASSES + c];
+  for (k = 0; k < model->orphan_count; k++)
+    if (model->orphans[k].queue / CLASSES == port) room += model->orphans[k].cells;
+  return clamp_int(sum, 0, max_int(0, room));
+}
+
 static void compute_bounds(int arrival, struct bounds *bounds) {
   int len[QUEUES];
   int held;
@@ -491,9 +507,8 @@ static void compute_bounds(int arrival, struct bounds *bounds) {
   for (k = 0; k < HISTORY; k++) {
     const struct snapshot *snapshot = &model->history[k];
     if (!in_window(snapshot, RESV_WINDOW + DECISION_LAG)) continue;
-    held = held_back(snapshot->len, snapshot->resv, arrival);
-    held_low = min_int(held_low, held);
-    held_high = max_int(held_high, held);
+    held_low = min_int(held_low, held_back(snapshot->len, snapshot->resv, arrival));
+    held_high = max_int(held_high, held_back(snapshot->short_len, snapshot->resv, arrival));
     for (c = 0; c < CLASSES; c++) {
       bounds->resv_low[c] = min_int(bounds->resv_low[c], snapshot->resv[c]);
       bounds->resv_high[c] = max_int(bounds->resv_high[c], snapshot->resv[c]);
@@ -523,7 +538,7 @@ static void compute_bounds(int arrival, struct bounds *bounds) {
              deque_since(&model->surpluses, model->cycle - SURPLUS_WINDOW - DECISION_LAG, NONE);
   /* open claims may be gone from the block, and potential may be claimed there */
   for (q = 0; q < QUEUES; q++) free_low -= model->claim[q];
-  for (k = 0; k < model->active_count; k++) free_high += model->records[model->active[k]].potential;
+  for (k = 0; k < PORTS; k++) free_high += port_potential(k);
 
   free_low = max_int(0, free_low);
   bounds->free_low = free_low;
@@ -578,10 +593,7 @@ static int legal_victim_ports(int arrival_port, int cells, const struct bounds *
     if (item->cycle >= model->cycle - VICTIM_WINDOW - DECISION_LAG)
       high[item->queue / CLASSES] += item->cells;
   }
-  for (k = 0; k < model->active_count; k++) {
-    const struct record *record = &model->records[model->active[k]];
-    low[record->port] -= record->potential;
-  }
+  for (p = 0; p < PORTS; p++) low[p] -= port_potential(p);
   return winners(low, high, arrival_port, cells);
 }
 
@@ -683,7 +695,6 @@ static void claim_compact(int queue) {
       continue;
     }
     model->records[entry->record].live--;
-    model->records[entry->record].last_cycle = model->cycle;
     *link = entry->next;
     entry->next = model->entry_free;
     model->entry_free = index;
@@ -731,6 +742,12 @@ static void record_activate(int index) {
   model->records[index].active = 1;
 }
 
+/* the named class took at least one cell, which stays */
+static int movable(int index, int cls) {
+  const struct entry *entry = &model->entries[index];
+  return entry->amount - (model->records[entry->record].cls == cls ? 1 : 0);
+}
+
 /*
   The block may have split a claim over the classes differently from the
   model when its elig lagged. An eviction on a queue the model holds no claim
@@ -747,7 +764,7 @@ static int claim_move(int queue, int cells) {
     if (c == cls) continue;
     for (index = model->claim_head[port * CLASSES + c]; index != NONE; index = model->entries[index].next) {
       const struct record *record = &model->records[model->entries[index].record];
-      if (record->port == port && (record->allowed >> cls & 1) &&
+      if (record->port == port && (record->allowed >> cls & 1) && movable(index, c) > 0 &&
           (best == NONE || model->entries[index].record < best))
         best = model->entries[index].record;
     }
@@ -761,7 +778,8 @@ static int claim_move(int queue, int cells) {
       struct entry *entry = &model->entries[index];
       int amount;
       if (entry->record != best) continue;
-      amount = min_int(entry->amount, cells - moved);
+      amount = min_int(movable(index, c), cells - moved);
+      if (amount <= 0) continue;
       entry->amount -= amount;
       model->records[best].total -= amount;
       model->claim[other] -= amount;
@@ -872,7 +890,6 @@ static void record_release(int index) {
     }
     claim_compact(queue);
   }
-  record->last_cycle = model->cycle;
 }
 
 /* evicted cells beyond the claim are surplus */
@@ -986,8 +1003,8 @@ static void empties_expire(int cycle) {
     if (empty.cycle >= cycle - DECISION_LAG) continue;
     model->empties[k--] = model->empties[--model->empty_count];
     if (packet_find(empty.id) == NONE || empty_excused(empty.queue, empty.cells)) continue;
-    fail(empty.cycle, empty.id, "expected a start of queue %d, seen an empty response",
-         empty.queue);
+    fail(empty.cycle, empty.id, "expected a start of queue %d (head committed by %d),"
+         " seen an empty response", empty.queue, model->packets[packet_find(empty.id)].commit_cycle);
     model->pending_error = 1;
   }
 }
@@ -1096,6 +1113,25 @@ void sbm_model_set_alpha(int cls, int exponent) {
   if (model && cls >= 0 && cls < CLASSES) model->alpha[cls] = clamp_int(exponent, -4, 4);
 }
 
+/*
+  The block's claim on a queue never exceeds the queue's committed cells, and
+  a claim only shrinks after its verdict. So a verdict's potential is cut to
+  what its allowed queues still hold beyond its placed claims, counting
+  evictions that still wait for their verdict.
+*/
+static void potential_limit(struct record *record) {
+  int room = -record->total;
+  int c;
+  int k;
+  for (c = 0; c < CLASSES; c++)
+    if (record->allowed >> c & 1) room += model->committed[record->port * CLASSES + c];
+  for (k = 0; k < model->orphan_count; k++)
+    if (model->orphans[k].queue / CLASSES == record->port &&
+        (record->allowed >> (model->orphans[k].queue % CLASSES) & 1))
+      room += model->orphans[k].cells;
+  record->potential = clamp_int(record->potential, 0, max_int(0, room));
+}
+
 void sbm_model_tick(int cycle) {
   struct snapshot *snapshot;
   int k;
@@ -1110,7 +1146,8 @@ void sbm_model_tick(int cycle) {
   for (k = 0; k < model->active_count; k++) {
     struct record *record = &model->records[model->active[k]];
     if (record->live > 0 && cycle - record->cycle > CLAIM_TIMEOUT) record_release(model->active[k]);
-    if (record->live == 0 && (record->potential == 0 || cycle - record->last_cycle > SURPLUS_WINDOW)) {
+    potential_limit(record);
+    if (record->live == 0 && record->potential == 0) {
       record->active = 0;
       model->active[k--] = model->active[--model->active_count];
     }
@@ -1119,6 +1156,8 @@ void sbm_model_tick(int cycle) {
   snapshot = &model->history[((unsigned)cycle) % HISTORY];
   snapshot->cycle = cycle;
   live_lengths(snapshot->len);
+  /* the block may have applied a start that the ports show later */
+  for (k = 0; k < QUEUES; k++) snapshot->short_len[k] = snapshot->len[k] - pending_head(k);
   memcpy(snapshot->resv, model->resv, sizeof snapshot->resv);
   memcpy(snapshot->alpha, model->alpha, sizeof snapshot->alpha);
 }
@@ -1242,6 +1281,7 @@ static void apply_pushout(int cells, int arrival, int port, int cls,
   index = model->record_count++;
   record = &model->records[index];
   record->port = port;
+  record->cls = cls;
   record->allowed = allowed & ~((1 << cls) - 1);
   record->potential = max_int(0, cells - bounds->vis_low - firm);
   record->exact_port = exact->port;
@@ -1249,7 +1289,6 @@ static void apply_pushout(int cells, int arrival, int port, int cls,
   record->live = 0;
   record->total = 0;
   record->cycle = model->cycle;
-  record->last_cycle = model->cycle;
   record->active = 0;
   record_activate(index);
 
@@ -1469,8 +1508,9 @@ int sbm_model_evict(int cycle, int packet_id, int queue, int cells) {
   for (later = packet->next; later != NONE; later = model->packets[later].next)
     if (model->packets[later].commit_cycle < cycle - COMMIT_WINDOW - DECISION_LAG) {
       error |= fail(cycle, packet_id, "expected packet %d at the tail of queue %d,"
-                    " seen an earlier one",
-                   model->packets[model->tail[queue]].id, queue);
+                    " seen an earlier one (packet %d committed by %d, %d cycles ago)",
+                    model->packets[model->tail[queue]].id, queue, model->packets[later].id,
+                    model->packets[later].commit_cycle, cycle - model->packets[later].commit_cycle);
       break;
     }
 
@@ -1481,7 +1521,7 @@ int sbm_model_evict(int cycle, int packet_id, int queue, int cells) {
   return error;
 }
 
-static int empty_event(int cycle, int queue) {
+static int empty_event(int cycle, int queue, int offered) {
   int head;
   int port = queue / CLASSES;
   model->cycle = cycle;
@@ -1490,7 +1530,7 @@ static int empty_event(int cycle, int queue) {
   model->request[port] = NONE;
   head = model->head[queue];
   if (head == NONE) return 0;
-  if (model->packets[head].commit_cycle >= cycle - COMMIT_WINDOW - START_WINDOW - DECISION_LAG) return 0;
+  if (model->packets[head].commit_cycle >= offered - COMMIT_WINDOW - START_WINDOW - DECISION_LAG) return 0;
 
   if (empty_excused(queue, model->record_count)) return 0;
 
@@ -1505,12 +1545,14 @@ static int empty_event(int cycle, int queue) {
   return 0;
 }
 
-int sbm_model_empty(int cycle, int queue) {
+int sbm_model_empty_offered(int cycle, int queue, int offered) {
   int pending;
   if (!model) return 1;
   pending = take_pending(cycle);
-  return empty_event(cycle, queue) | pending;
+  return empty_event(cycle, queue, min_int(offered, cycle)) | pending;
 }
+
+int sbm_model_empty(int cycle, int queue) { return sbm_model_empty_offered(cycle, queue, cycle); }
 
 static int free_event(int cycle, int cells) {
   model->cycle = cycle;

@@ -21,6 +21,8 @@ int sbm_model_commit(int cycle, int packet_id);
 int sbm_model_start(int cycle, int packet_id);
 int sbm_model_evict(int cycle, int packet_id, int queue, int cells);
 int sbm_model_empty(int cycle, int queue);
+/* an empty response accepted at cycle whose beat was first offered at offered */
+int sbm_model_empty_offered(int cycle, int queue, int offered);
 int sbm_model_free(int cycle, int cells);
 
 /*

@@ -37,7 +37,8 @@ static void tick(int cycles) {
 }
 
 /* every staleness window has passed */
-static void settle(void) { tick(400); }
+/* past every staleness window of the specification */
+static void settle(void) { tick(2048 + 256 + 64); }
 
 /* requests are tracked from here on, and none is pending */
 static void track_requests(void) {
@@ -384,6 +385,60 @@ static void test_start_before_claim(void) {
   expect(verdict(0, 0, 7, 1280, ADMIT_PUSHOUT, 2, 1) != 0, "class 1 without a pending start rejected");
 }
 
+/* a full buffer of 256 cells whose last 20 or 37 cells are freed just now */
+static void free_recently(int port, int cells) {
+  int id = put(port, 0, cells);
+  settle();
+  expect(sbm_model_request(now, port, 0) == 0 && sbm_model_start(now, id) == 0, "recent start");
+  tick(4);
+  expect(sbm_model_free(now, cells) == 0, "recent free");
+  tick(1);
+}
+
+/* the block's deficit may be larger than the model's, and its rest is evicted late */
+static void test_late_split(void) {
+  int older;
+  int newer;
+  int small;
+  start(256, 1);
+  small = put(1, 0, 10);
+  older = put(1, 1, 18);
+  newer = put(1, 1, 64);
+  put(2, 0, 72);
+  put(3, 0, 72);
+  free_recently(4, 20);
+  expect(verdict(0, 1, 6, 9216, ADMIT_PUSHOUT, 1, 0) == 0, "push-out over classes 0 and 1");
+  tick(5);
+  expect(sbm_model_evict(now, small, 8, 10) == 0, "class 0 eviction");
+  expect(sbm_model_evict(now, newer, 9, 64) == 0, "class 1 tail eviction");
+  tick(600);
+  expect(sbm_model_evict(now, older, 9, 18) == 0, "rest of the split evicted late");
+  settle();
+  newer = put(1, 1, 5);
+  settle();
+  expect(sbm_model_evict(now, newer, 9, 5) == 0, "eviction taken as an orphan");
+  tick(10);
+  expect(sbm_model_empty(now, 63) != 0, "eviction after the split is served rejected");
+}
+
+/* the named class holds at least one cell of the claim */
+static void test_named_class_stays(void) {
+  int small;
+  int large;
+  start(256, 1);
+  small = put(1, 0, 3);
+  large = put(1, 7, 72);
+  put(2, 0, 72);
+  put(3, 0, 72);
+  free_recently(4, 37);
+  expect(verdict(0, 0, 0, 384, ADMIT_PUSHOUT, 1, 0) == 0, "small push-out naming class 0");
+  tick(2);
+  expect(sbm_model_evict(now, large, 15, 72) == 0, "class 7 eviction drawn from the uncertainty");
+  tick(10);
+  expect(sbm_model_claim(8) >= 1, "named class keeps its claim");
+  expect(sbm_model_evict(now, small, 8, 3) == 0, "class 0 eviction");
+}
+
 static void test_threshold(void) {
   int k;
   start(1024, 0);
@@ -495,7 +550,7 @@ static void test_commit_window(void) {
   expect(sbm_model_commit(now, id) == 0, "late commit");
   tick(2);
   expect(verdict(0, 0, 7, 10 * 128, DROP_POLICY, 0, 0) == 0, "drop while the commit may be unseen");
-  tick(200);
+  tick(2048 + 64);
   expect(verdict(0, 0, 7, 10 * 128, DROP_POLICY, 0, 0) != 0, "drop after the commit window rejected");
 }
 
@@ -525,6 +580,15 @@ static void test_dequeue(void) {
   expect(sbm_model_free(now, 20) == 0, "free of the second packet");
   expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 256, "all cells free");
   expect_value(sbm_model_count(SBM_COUNT_EXACT_ADMITTED_CELLS), 0, "nothing admitted");
+
+  /* the empty beat was offered before the commit window of the head had passed */
+  start(256, 1);
+  put(5, 3, 10);
+  tick(2048 + 256 + 64);
+  expect(sbm_model_empty_offered(now, 43, now - 30) == 0, "empty offered inside the window");
+  expect(sbm_model_empty_offered(now, 43, now) == 0, "empty offered after the window held");
+  tick(10);
+  expect(sbm_model_empty(now, 50) != 0, "empty offered after the window rejected");
 }
 
 static void test_reinit(void) {
@@ -925,7 +989,7 @@ static void test_random_mutants(void) {
   for (mutant = OVER_ADMIT; mutant <= DT_SHIFT; mutant++) {
     char name[96];
     snprintf(name, sizeof name, "mutant caught: %s", names[mutant]);
-    expect(sim_run(1024, mutant != DT_SHIFT, mutant, 99u, 20000) > 0, name);
+    expect(sim_run(1024, mutant != DT_SHIFT, mutant, 99u, 60000) > 0, name);
   }
 }
 
@@ -941,6 +1005,8 @@ int main(void) {
   test_overshoot();
   test_surplus();
   test_start_before_claim();
+  test_late_split();
+  test_named_class_stays();
   test_threshold();
   test_malformed();
   test_windows();
