@@ -60,13 +60,17 @@ module sbm_admit_checker #(
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
     wire [CODE_W-1:0] stat_code = adm_stat_code[pipe*CODE_W+:CODE_W];
     wire [CODE_W-1:0] verdict_code = m_verdict_code[pipe*CODE_W+:CODE_W];
-    wire accept = s_desc_valid[pipe] && s_desc_ready[pipe];
 
     // one verdict two cycles after each handshake
-    assert property (@(posedge clk) disable iff (!rst_n) accept |=> adm_stat_valid[pipe] ##1
+    // The handshake is written out rather than held in a generate-local wire. Verilator gives
+    // such a wire, sampled alone in a sequence or $past, the history of the first iteration.
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     s_desc_valid[pipe] && s_desc_ready[pipe] |=> adm_stat_valid[pipe] ##1
                      m_verdict_valid[pipe])
     else $error("pipe %0d handshake without a verdict two cycles later", pipe);
-    assert property (@(posedge clk) disable iff (!rst_n) m_verdict_valid[pipe] |-> $past(accept, 2))
+    assert property (@(posedge clk) disable iff (!rst_n) m_verdict_valid[pipe] |-> $past(
+        s_desc_valid[pipe] && s_desc_ready[pipe], 2
+    ))
     else $error("pipe %0d verdict without a handshake", pipe);
 
     // decision outputs agree with the code

@@ -98,10 +98,12 @@ module sbm_free_cells_checker #(
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
     wire [FREE_W-1:0] run = free_runs[source*FREE_W+:FREE_W];
 
+    // The slice is sampled instead of run, because verilator gives a generate-local wire
+    // sampled alone the history of the first iteration.
     a_free_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
         free_valid[source] && !free_ready[source] |=> free_valid[source] && $stable(
-        run
+        free_runs[source*FREE_W+:FREE_W]
     ));
 
     a_free_in_chunk :
