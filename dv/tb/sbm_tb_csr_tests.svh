@@ -1,4 +1,4 @@
-import "DPI-C" function int sbm_model_queue_len(input int queue);
+import "DPI-C" function int sbm_model_queue_len(input int queue_index);
 
 // register contents the testbench expects
 int unsigned resv_shadow[8];
@@ -42,23 +42,24 @@ endfunction
 // apb access with explicit strobes
 task automatic csr_access(input bit write, input int address, input int unsigned wdata,
                           input bit [3:0] strobe, output int unsigned rdata, output bit error);
-  s_apb_psel <= 1'b1;
-  s_apb_penable <= 1'b0;
-  s_apb_pwrite <= write;
-  s_apb_paddr <= address;
-  s_apb_pwdata <= wdata;
-  s_apb_pstrb <= write ? strobe : 4'h0;
-  s_apb_pprot <= $urandom_range(7);
-  @(posedge clk);
-  s_apb_penable <= 1'b1;
+  bit [2:0] protection = 3'($urandom_range(7));
+  apb_release = 0;
+  @(negedge clk);
+  s_apb_psel = 1'b1;
+  s_apb_penable = 1'b0;
+  s_apb_pwrite = write;
+  s_apb_paddr = address;
+  s_apb_pwdata = wdata;
+  s_apb_pstrb = write ? strobe : 4'h0;
+  s_apb_pprot = protection;
+  @(negedge clk);
+  s_apb_penable = 1'b1;
   @(posedge clk);
   check(s_apb_pready, "apb pready low");
   rdata = s_apb_prdata;
   error = s_apb_pslverr;
-  s_apb_psel <= 1'b0;
-  s_apb_penable <= 1'b0;
-  s_apb_pwrite <= 1'b0;
-  s_apb_pstrb <= 4'h0;
+  apb_release_strobes = 1;
+  apb_release = 1;
 endtask
 
 task automatic csr_expect_read(int address, int unsigned expected, int unsigned mask, string what);

@@ -414,6 +414,8 @@ endtask
 
 `include "sbm_tb_csr_tests.svh"
 `include "sbm_tb_dt_tests.svh"
+`include "sbm_tb_review_tests.svh"
+`include "sbm_tb_target_tests.svh"
 
 task automatic run_test(string name);
   $display("[%0d] test %s, NUM_CELLS %0d, READ_LATENCY %0d, PUSHOUT %0d", cycle, name, NUM_CELLS,
@@ -434,6 +436,10 @@ task automatic run_test(string name);
     "dr3": test_dr3();
     "dr4": test_dr4();
     "dr5": test_dr5();
+    "r1_same_queue_reuse": test_r1_same_queue_reuse();
+    "r2_claim_stream": test_r2_claim_stream();
+    "r4_surplus_reuse": test_r4_surplus_reuse();
+    "r6_resv_overshoot": test_r6_resv_overshoot();
     "dt_smoke": test_dt_smoke();
     "dt_random": test_dt_random(NUM_CELLS >= 65536 ? 40000 : 24000);
     "dt_alpha_min": test_dt_alpha(-4);
@@ -442,6 +448,15 @@ task automatic run_test(string name);
     "dt_config_midtraffic": test_dt_config_midtraffic();
     "csr_registers": test_csr_registers();
     "csr_counters": test_csr_counters();
+    "target_ingress": test_target_ingress();
+    "target_fragmentation_uniform":
+    test_target_fragmentation(0, "fragmentation_uniform", FRAGMENTATION_UNIFORM_LIMIT);
+    "target_fragmentation_skewed":
+    test_target_fragmentation(1, "fragmentation_skewed", FRAGMENTATION_SKEWED_LIMIT);
+    "target_fragmentation_zipf":
+    test_target_fragmentation(2, "fragmentation_zipf", FRAGMENTATION_SKEWED_LIMIT);
+    "target_inversions": test_target_inversions();
+    "target_throughput": test_target_throughput();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
   finish_test();

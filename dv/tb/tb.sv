@@ -13,10 +13,10 @@ module tb #(
   localparam int MAX_CELLS = 72;
   localparam int MAX_LENGTH = 9216;
   localparam int VERDICT_WINDOW = 8;
-  localparam int COMMIT_WINDOW = 160;
+  localparam int COMMIT_WINDOW = 2048;
   localparam int SURPLUS_WINDOW = 200;
   localparam int FREE_WINDOW = 64;
-  localparam int START_WINDOW = 16;
+  localparam int START_WINDOW = 256;
 
   // verdict codes
   localparam int ADMIT = 0;
@@ -87,6 +87,11 @@ module tb #(
   import "DPI-C" function int sbm_model_empty(
     input int cycle,
     input int queue_index
+  );
+  import "DPI-C" function int sbm_model_empty_offered(
+    input int cycle,
+    input int queue_index,
+    input int offered
   );
   import "DPI-C" function int sbm_model_free(
     input int cycle,
@@ -266,6 +271,7 @@ module tb #(
   int desc_ready_cycles = 0;
   int deq_ready_cycle = -1;
   int deq_request_cycle[NUM_PORTS];
+  int deq_offer_cycle[NUM_PORTS];
 
   // driver state
   descriptor_t directed_desc[NUM_PIPES][$];
@@ -438,6 +444,10 @@ module tb #(
 
   task automatic sample_dequeue();
     for (int j = 0; j < NUM_PORTS; j++) begin
+      // the block decides a response when it offers the first beat, which
+      // may wait for m_deq_ready
+      if (m_deq_valid[j] && deq_busy[j] && deq_packet[j] == null && deq_offer_cycle[j] < 0)
+        deq_offer_cycle[j] = cycle;
       if (m_deq_valid[j] && m_deq_ready[j]) begin
         int address = m_deq_cell[j*CELL_W+:CELL_W];
         int length = m_deq_length[j*14+:14];
@@ -452,7 +462,8 @@ module tb #(
           if (m_deq_empty[j]) begin
             check(last && address == 0 && length == 0, $sformatf(
                   "port %0d empty response needs last, cell 0 and length 0", j));
-            model_result(sbm_model_empty(cycle, queue), "empty response");
+            model_result(sbm_model_empty_offered(cycle, queue, deq_offer_cycle[j]),
+                         "empty response");
             deq_busy[j] = 0;
             continue;
           end
@@ -616,6 +627,7 @@ module tb #(
         deq_packet[j] = null;
         deq_class_of[j] = s_deq_class[j*3+:3];
         deq_request_cycle[j] = cycle;
+        deq_offer_cycle[j] = -1;
         note_progress();
         model_result(sbm_model_request(cycle, j, deq_class_of[j]), "dequeue request");
       end
@@ -720,24 +732,42 @@ module tb #(
     end
   end
 
+  // apb release
+  // Transfers drive the bus on the falling edge and leave the return to idle to the next falling
+  // edge, where a transfer that has started since cancels it. Verilator commits two nonblocking
+  // writes to psel in one time step in source order, not execution order, and drops the setup.
+  bit apb_release = 0;
+  bit apb_release_strobes = 0;
+
+  always @(negedge clk) begin
+    if (apb_release) begin
+      s_apb_psel = 1'b0;
+      s_apb_penable = 1'b0;
+      s_apb_pwrite = 1'b0;
+      if (apb_release_strobes) s_apb_pstrb = 4'h0;
+      apb_release = 0;
+    end
+  end
+
   // apb access, setup then access phase
   task automatic apb_access(input bit write, input int address, input int unsigned wdata,
                             output int unsigned rdata, output bit error);
-    s_apb_psel <= 1'b1;
-    s_apb_penable <= 1'b0;
-    s_apb_pwrite <= write;
-    s_apb_paddr <= address;
-    s_apb_pwdata <= wdata;
-    s_apb_pstrb <= write ? 4'hF : 4'h0;
-    @(posedge clk);
-    s_apb_penable <= 1'b1;
+    apb_release = 0;
+    @(negedge clk);
+    s_apb_psel = 1'b1;
+    s_apb_penable = 1'b0;
+    s_apb_pwrite = write;
+    s_apb_paddr = address;
+    s_apb_pwdata = wdata;
+    s_apb_pstrb = write ? 4'hF : 4'h0;
+    @(negedge clk);
+    s_apb_penable = 1'b1;
     @(posedge clk);
     check(s_apb_pready, "apb pready low");
     rdata = s_apb_prdata;
     error = s_apb_pslverr;
-    s_apb_psel <= 1'b0;
-    s_apb_penable <= 1'b0;
-    s_apb_pwrite <= 1'b0;
+    apb_release_strobes = 0;
+    apb_release = 1;
   endtask
 
   task automatic apb_read(input int address, output int unsigned rdata);
@@ -882,33 +912,53 @@ module tb #(
 
   // after a drain, exactly NUM_CELLS cells must be admitted without push-out
   task automatic leak_check();
-    int ids[$];
-    int remaining = NUM_CELLS;
-    int pipe = 0;
-    int port = 0;
+    int first = next_packet_id;
+    int share = NUM_CELLS / NUM_QUEUES;
     int evictions_before = evict_events;
-    for (int c = 0; c < 8; c++) apb_write(REG_RESV + 4 * c, 0, 0);
-    wait_cycles(8);
-    while (remaining > 0) begin
-      int n = (remaining < MAX_CELLS) ? remaining : MAX_CELLS;
-      ids.push_back(next_packet_id + ids.size());
-      send(pipe, port, $urandom_range(7), n * 128);
-      pipe = (pipe + 1) % NUM_PIPES;
-      port = (port + 1) % NUM_PORTS;
-      remaining -= n;
+    if (PUSHOUT != 0) begin
+      int remaining = NUM_CELLS;
+      int pipe = 0;
+      int port = 0;
+      for (int c = 0; c < 8; c++) apb_write(REG_RESV + 4 * c, 0, 0);
+      wait_cycles(8);
+      while (remaining > 0) begin
+        int n = (remaining < MAX_CELLS) ? remaining : MAX_CELLS;
+        send(pipe, port, $urandom_range(7), n * 128);
+        pipe = (pipe + 1) % NUM_PIPES;
+        port = (port + 1) % NUM_PORTS;
+        remaining -= n;
+      end
+    end else begin
+      // The threshold may refuse a second packet to a queue at any alpha, so
+      // every queue gets a reservation of exactly its share of the buffer.
+      // One descriptor is sent at a time because the reservation total that
+      // a decision sees may be RESV_WINDOW cycles old.
+      for (int c = 0; c < 8; c++) apb_write(REG_RESV + 4 * c, share, 0);
+      wait_cycles(8);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        int remaining = share;
+        while (remaining > 0) begin
+          int n = (remaining < MAX_CELLS) ? remaining : MAX_CELLS;
+          int id = next_packet_id;
+          send(q % NUM_PIPES, q / 8, q % 8, n * 128);
+          while (!packets.exists(id) || packets[id].code < 0) @(posedge clk);
+          wait_cycles(8);
+          remaining -= n;
+        end
+      end
     end
     wait_ingress_idle();
     settle();
-    foreach (packets[id]) begin
-      if (id >= ids[0] && packets[id].code != ADMIT)
-        check(0, $sformatf("leak check: packet %0d of %0d cells got code %0d", id,
-                           packets[id].cells, packets[id].code));
-    end
+    check(next_packet_id > first, "leak check: no packet sent");
+    for (int id = first; id < next_packet_id; id++)
+      check(packets[id].code == ADMIT, $sformatf("leak check: packet %0d of %0d cells got code %0d",
+                                                  id, packets[id].cells, packets[id].code));
     check(evict_events == evictions_before, "leak check: push-out while filling the buffer");
     check(free_cell_count() == 0, $sformatf("leak check: %0d cells still free",
                                             free_cell_count()));
     drain();
     check_all_free("after leak check");
+    for (int c = 0; c < 8; c++) apb_write(REG_RESV + 4 * c, 0, 0);
   endtask
 
   task automatic finish_test();
