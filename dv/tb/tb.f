@@ -3,3 +3,4 @@
 -Idv/tb
 dv/tb/tb.sv
 dv/model/sbm_model.c
+dv/model/sbm_ideal.c
