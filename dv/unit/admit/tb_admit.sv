@@ -307,6 +307,21 @@ module tb_admit;
     check(seen == expected, $sformatf("%s: saw %0d, expected %0d", what, seen, expected));
   endtask
 
+  // victim fields outside a push-out, on every cycle and in both builds
+  always @(negedge clk) begin
+    for (int i = 0; i < 4; i++) begin
+      if (po_verdict_code[i*3+:3] != PUSHOUT)
+        check(po_verdict_port[i*3+:3] == 0 && po_verdict_class[i*3+:3] == 0, $sformatf(
+              "victim fields zero with code %0d on pipe %0d", po_verdict_code[i*3+:3], i));
+      if (dt_verdict_code[i*3+:3] != PUSHOUT)
+        check(dt_verdict_port[i*3+:3] == 0 && dt_verdict_class[i*3+:3] == 0, $sformatf(
+              "threshold build victim fields zero with code %0d on pipe %0d",
+              dt_verdict_code[i*3+:3],
+              i
+              ));
+    end
+  end
+
   // observed state of the active build
   function automatic int free_count();
     return threshold_mode ? int'(dt_free_count) : int'(po_free_count);

@@ -90,12 +90,20 @@ module tb_link_mem;
   int passed = 0;
   int failed = 0;
 
+  // a broken design can fail a check every cycle, and the messages alone would
+  // then outlast any wall-clock limit, so the run ends at the failure limit
+  localparam int MAX_FAILURES = 20;
+
   function automatic void check(bit condition, string message);
     if (condition) begin
       passed++;
     end else begin
       failed++;
       $error("%0t: %s", $time, message);
+      if (failed >= MAX_FAILURES) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "stopped after %0d failed checks", failed);
+      end
     end
   endfunction
 
@@ -121,6 +129,7 @@ module tb_link_mem;
   int pipe_pos[4];
   int commit_wait[4][$];
   longint cycle = 0;
+  longint watchdog_cycles = 2_000_000;
 
   // dequeue ports
   localparam PORT_IDLE = 0;
@@ -813,6 +822,7 @@ module tb_link_mem;
   initial begin
     int cycles;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
+    watchdog_cycles = 2_000_000 + 20 * longint'(cycles);
     for (int slot = 0; slot < NUM_CELLS; slot++) free_cell[slot] = 1'b1;
     free_count = NUM_CELLS;
     for (int port = 0; port < 8; port++) begin
@@ -853,9 +863,12 @@ module tb_link_mem;
     $finish;
   end
 
-  initial begin
-    #50000000;
-    $fatal(1, "timeout");
+  // cycle watchdog, well above the length of a passing run
+  always @(posedge clk) begin
+    if (cycle >= watchdog_cycles) begin
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $fatal(1, "watchdog: no end after %0d cycles", cycle);
+    end
   end
 
 endmodule
