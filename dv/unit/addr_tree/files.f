@@ -6,4 +6,4 @@ rtl/sbm_tree_pipe.v
 rtl/sbm_addr_tree.v
 dv/checkers/sbm_free_cells_checker.sv
 dv/checkers/sbm_addr_tree_checker.sv
-dv/unit/free_cells/tb_addr_tree.sv
+dv/unit/addr_tree/tb_addr_tree.sv

@@ -235,7 +235,11 @@ module tb_addr_tree;
       stall[pipe] = 0;
     end
     repeat (4) @(posedge clk);
+    if (tree_afull !== 1'b0) fail("tree_afull high in reset with every request fifo empty");
     rst_n <= 1'b1;
+    @(posedge clk);
+    #1;
+    if (tree_afull !== 1'b0) fail("tree_afull high after reset with every request fifo empty");
     fork
       wait (packets_done == PACKETS);
       repeat (200000) @(posedge clk);
