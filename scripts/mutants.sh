@@ -236,8 +236,17 @@ run() {
       status=error
       detail="no result"
     fi
+    # a survivor with an equivalence proof counts once the proof passes
+    if [ "$status" = survived ] && [ -f "dv/mutants/equivalence/$id.eqy" ]; then
+      if BUILD=$BUILD dv/mutants/equivalence/prove.sh "$id" >"$OUT/$id.proof.txt" 2>&1; then
+        status=proved
+        detail="equivalent, dv/mutants/equivalence/$id.eqy"
+      else
+        detail="$detail, equivalence proof failed ($(tail -n 1 "$OUT/$id.proof.txt"))"
+      fi
+    fi
     printf '  %-9s %-16s %s:%s  %-7s %s\n' "$status" "$id" "$file" "$line" "$class" "$detail"
-    if [ "$status" = killed ]; then
+    if [ "$status" = killed ] || [ "$status" = proved ]; then
       killed=$((killed + 1))
     else
       failed=$((failed + 1))
