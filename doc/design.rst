@@ -231,6 +231,13 @@ Link memory
 ``lm_evict_cells``       lm>     7                 Packet cells, with the first run.
 ======================== ======= ================= ==============================
 
+The link RAM and the packet RAM each have one port in the present design.
+The commit, eviction-walk and detach engines take the link RAM in that order
+of priority, and they alternate with the run writers and dequeue readers,
+which share the other turns in round robin. A commit is therefore never
+queued behind twelve other clients, and a dequeue read waits for at most two
+rounds of them.
+
 The dequeue port names its queue implicitly: port ``j`` detaches from queue
 ``8j + c`` where ``c`` is the class of its granted start, given as
 ``dq_detach_class`` (8x3). Only one detach is in progress at a time.
@@ -244,6 +251,13 @@ cycle drives an ``m_evict`` event and the matching report
 ``po_report_valid/queue/cells`` to admission, and afterwards frees the
 buffered runs. It never picks a queue whose report has not yet reached the
 ledger. The present engine has one walk at a time and uses lane 0.
+
+The full-rate engine must sustain the claims of one hot queue as well as of
+several. When one queue of one-cell runs is the victim of every arrival of
+129 bytes on four pipes, its claims need 3.36 cells per cycle, and with
+64-byte arrivals 2.98 evicted packets per cycle. One lane serving a queue must
+therefore retire up to four packets per cycle and read enough back pointers
+per run to reach them after bank conflicts.
 
 Dequeue unit
 ~~~~~~~~~~~~

@@ -113,8 +113,8 @@ Code Name                    Meaning
 4    ``DROP_MALFORMED``      Dropped, length 0 or above 9,216 bytes.
 ==== ======================= ====================================================
 
-The victim fields are meaningful with ``ADMIT_PUSHOUT`` only and are zero
-otherwise.
+The victim fields are meaningful with ``ADMIT_PUSHOUT`` only. They are zero
+in every other cycle, including cycles without a verdict and reset.
 
 Ingress
 -------
