@@ -11,6 +11,8 @@ SEED ?=
 
 include tools/tools.mk
 include formal/formal.mk
+include dv/tests/targets.mk
+include dv/coverage/coverage.mk
 
 TOP ?= sbm_top
 BUILDS := po dt
@@ -32,7 +34,7 @@ RUNNER_ENV := BUILD=$(BUILD) JOBS=$(JOBS) CC=$(CC) CFLAGS="$(CFLAGS)" SIM="$(SIM
 	$(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS)) lint-tb
 
-ci: lint test elab mutants
+ci: lint test elab formal formal-sim mutants coverage
 
 # lint
 
