@@ -5,11 +5,13 @@
 #include <stdlib.h>
 #include <string.h>
 
-#define PORTS 8
-#define CLASSES 8
-#define QUEUES 64
-#define CELL_BYTES 128
-#define MAX_LENGTH 9216
+#include "../../sw/sbm_regs.h"
+
+#define PORTS SBM_PORTS
+#define CLASSES SBM_CLASSES
+#define QUEUES SBM_QUEUES
+#define CELL_BYTES SBM_CELL_BYTES
+#define MAX_LENGTH SBM_MAX_LEN
 #define OVERSHOOT 71
 
 #define FREE_WINDOW 64
@@ -28,11 +30,11 @@
 #define CLAIM_TIMEOUT 2000
 #define HISTORY 32
 
-#define ADMIT 0
-#define ADMIT_PUSHOUT 1
-#define DROP_POLICY 2
-#define DROP_THRESHOLD 3
-#define DROP_MALFORMED 4
+#define ADMIT SBM_VERDICT_ADMIT
+#define ADMIT_PUSHOUT SBM_VERDICT_ADMIT_PUSHOUT
+#define DROP_POLICY SBM_VERDICT_DROP_POLICY
+#define DROP_THRESHOLD SBM_VERDICT_DROP_THRESHOLD
+#define DROP_MALFORMED SBM_VERDICT_DROP_MALFORMED
 
 #define IN_FLIGHT 1
 #define COMMITTED 2
@@ -1110,7 +1112,7 @@ void sbm_model_set_resv(int cls, int cells) {
 }
 
 void sbm_model_set_alpha(int cls, int exponent) {
-  if (model && cls >= 0 && cls < CLASSES) model->alpha[cls] = clamp_int(exponent, -4, 4);
+  if (model && cls >= 0 && cls < CLASSES) model->alpha[cls] = clamp_int(exponent, SBM_ALPHA_MIN, SBM_ALPHA_MAX);
 }
 
 /*

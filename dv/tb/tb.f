@@ -4,3 +4,4 @@
 dv/tb/tb.sv
 dv/model/sbm_model.c
 dv/model/sbm_ideal.c
+dv/model/sbm_regs_dpi.c

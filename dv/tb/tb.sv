@@ -44,6 +44,31 @@ module tb #(
 
   `include "sbm_tb_packet.svh"
 
+  import "DPI-C" function int sbm_regs_known(input string name);
+  import "DPI-C" function int sbm_regs_value(input string name);
+
+  // the offsets and codes above must be the software header's
+  function automatic void check_register_header();
+    string names[$] = '{"SBM_REG_ID", "SBM_REG_BUILD", "SBM_REG_STATUS", "SBM_REG_FREE_CELLS",
+                        "SBM_REG_ERR_STATUS", "SBM_REG_IRQ_ENABLE", "SBM_REG_MALFORMED",
+                        "SBM_REG_RESV_BASE", "SBM_REG_ALPHA_BASE", "SBM_REG_PORT_LEN_BASE",
+                        "SBM_REG_QUEUE_LEN_BASE", "SBM_REG_ADMIT_BASE", "SBM_REG_DROP_BASE",
+                        "SBM_REG_PUSHOUT_BASE", "SBM_ID_VALUE", "SBM_VERDICT_ADMIT",
+                        "SBM_VERDICT_ADMIT_PUSHOUT", "SBM_VERDICT_DROP_POLICY",
+                        "SBM_VERDICT_DROP_THRESHOLD", "SBM_VERDICT_DROP_MALFORMED"};
+    int values[$] = '{REG_ID, REG_BUILD, REG_STATUS, REG_FREE_CELLS, REG_ERR_STATUS,
+                      REG_IRQ_ENABLE, REG_MALFORMED, REG_RESV, REG_ALPHA, REG_PORT_LEN,
+                      REG_QUEUE_LEN, REG_ADMITS, REG_DROPS, REG_PUSHOUTS, ID_VALUE, ADMIT,
+                      ADMIT_PUSHOUT, DROP_POLICY, DROP_THRESHOLD, DROP_MALFORMED};
+    foreach (names[k]) begin
+      check(sbm_regs_known(names[k]) != 0, $sformatf("%s missing from the register header",
+                                                     names[k]));
+      check(sbm_regs_value(names[k]) == values[k], $sformatf(
+            "%s is 0x%0x in the register header, 0x%0x in the testbench", names[k],
+            sbm_regs_value(names[k]), values[k]));
+    end
+  endfunction
+
   import "DPI-C" function void sbm_model_init(
     input int num_cells,
     input int read_latency,
@@ -1026,6 +1051,7 @@ module tb #(
     if (!$value$plusargs("CYCLE_LIMIT=%d", cycle_limit)) cycle_limit = 400000 + 8 * NUM_CELLS;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     sbm_model_init(NUM_CELLS, READ_LATENCY, PUSHOUT);
+    check_register_header();
     apply_reset(8);
     wait_initialization();
     run_test(test_name);

@@ -1,6 +1,6 @@
 #include <string.h>
 
-#include "../../../sw/sbm_regs.h"
+#include "../../sw/sbm_regs.h"
 
 #ifdef __cplusplus
 extern "C" {
