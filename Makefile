@@ -125,7 +125,7 @@ mutants:
 
 check-tools:
 	@missing=""; \
-	for tool in $(TOOL_COMMANDS) verilator slang gcc; do \
+	for tool in $(TOOL_COMMANDS) verilator slang gcc sby yosys eqy python3; do \
 		command -v $$tool >/dev/null || missing="$$missing $$tool"; done; \
 	if [ -n "$$missing" ]; then echo "not on PATH:$$missing"; exit 1; fi; \
 	echo "tools: all on PATH"
