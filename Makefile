@@ -32,14 +32,14 @@ RUNNER_ENV := BUILD=$(BUILD) JOBS=$(JOBS) CC=$(CC) CFLAGS="$(CFLAGS)" SIM="$(SIM
 .PHONY: ci lint test elab mutants model-test unit sim names filelists format-check \
 	check-lists check-waivers check-tools clean \
 	$(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
-	$(addprefix elab-,$(BUILDS)) lint-tb
+	$(addprefix elab-,$(BUILDS)) lint-tb lint-verilator-small
 
 ci: lint test elab formal formal-sim mutants coverage
 
 # lint
 
 lint: check-lists check-waivers $(addprefix lint-verilator-,$(BUILDS)) \
-	$(addprefix lint-slang-,$(BUILDS)) lint-tb
+	$(addprefix lint-slang-,$(BUILDS)) lint-verilator-small lint-tb
 	@echo "lint: clean"
 
 check-lists:
@@ -58,6 +58,15 @@ $(addprefix lint-verilator-,$(BUILDS)): lint-verilator-%: check-lists
 		|| { grep -E '^%(Warning|Error)' $(BUILD)/lint/verilator_$*.log | head -40; \
 		echo "verilator $*: failed, see $(BUILD)/lint/verilator_$*.log"; exit 1; }
 	@echo "verilator $*: clean"
+
+# the reduced size of the tests, where widths shrink
+lint-verilator-small: check-lists
+	@mkdir -p $(BUILD)/lint
+	@verilator --lint-only -Wall --default-language 1364-2005 --top-module $(TOP) -f $(LIST_po) \
+		-GNUM_CELLS=1024 $(VERILATOR_WAIVERS) >$(BUILD)/lint/verilator_small.log 2>&1 \
+		|| { grep -E '^%(Warning|Error)' $(BUILD)/lint/verilator_small.log | head -40; \
+		echo "verilator at 1024 cells: failed, see $(BUILD)/lint/verilator_small.log"; exit 1; }
+	@echo "verilator at 1024 cells: clean"
 
 $(addprefix lint-slang-,$(BUILDS)): lint-slang-%: check-lists
 	@mkdir -p $(BUILD)/lint
