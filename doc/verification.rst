@@ -209,5 +209,57 @@ Known weaknesses
 * The commit and start windows of the present implementation are long
   (2,048 and 256 cycles), which loosens the checks of empty responses and
   eviction order by the same amount.
-* Cover points are not yet written, so coverage reports lines and branches
-  only.
+
+Cover points
+------------
+
+The cover points of the test plan are cover properties in
+``dv/checkers/sbm_cover.sv``, which is bound to ``sbm_top`` and reads its
+ports only. An arrival's egress port is not carried by its verdict, so the
+checker keeps the port of every descriptor handshake per pipe until the
+verdict of that descriptor. Every point is sampled outside reset, except the
+reset point itself. The cover property of point ``NAME`` is labelled
+``cover_NAME``.
+
+Each run of the simulator prints a ``cover NAME HITS`` line per point of its
+build at the end of the run. ``make coverage`` lists every point with its hits
+over all runs and fails when a point is never hit and has no exclusion
+(``dv/coverage/README.rst``).
+
+============================ ================================================= =============================
+Cover point                  What it shows                                     Test
+============================ ================================================= =============================
+``four_descriptors``         Descriptor handshakes on all four pipes in one    ``four_arrivals``
+                             cycle.
+``verdict_admit``            An ``ADMIT`` verdict.                             ``smoke``
+``verdict_pushout``          An ``ADMIT_PUSHOUT`` verdict (SBM-PO).            ``random``
+``verdict_drop_policy``      A ``DROP_POLICY`` verdict (SBM-PO).               ``own_port_longest``
+``verdict_drop_threshold``   A ``DROP_THRESHOLD`` verdict (SBM-DT).            ``dt_random``
+``verdict_drop_malformed``   A ``DROP_MALFORMED`` verdict.                     ``malformed``
+``pushout_other_port``       A push-out whose victim port is not the           ``equal_ports``
+                             arrival's port.
+``pushout_own_port``         A push-out whose victim port is the arrival's     ``own_port_longest``
+                             port.
+``four_pushouts_one_victim`` Four ``ADMIT_PUSHOUT`` verdicts in one cycle      ``four_arrivals``
+                             that name the same victim port.
+``pushout_meets_dequeue``    A push-out verdict and a dequeue handshake on     ``pushout_dequeue_meeting``
+                             its victim port in the same cycle.
+``evict_max_cells``          An eviction event of 72 cells.                    ``random``
+``evict_one_cell``           An eviction event of one cell.                    ``r1_same_queue_reuse``
+``wr_two_cells``             A write handshake with ``m_wr_count`` = 2.        ``random``
+``wr_backpressure_N``        ``m_wr_valid`` high and ``m_wr_ready`` low on     ``backpressure``
+                             pipe N, one point per pipe.
+``deq_backpressure_N``       ``m_deq_valid`` high and ``m_deq_ready`` low on   ``backpressure``
+                             port N, one point per port.
+``deq_empty``                The handshake of an empty dequeue response.       ``random``
+``deq_max_cells``            The last handshake of a response whose packet     ``jumbo_two_classes``
+                             has 72 cells (9,089 to 9,216 bytes).
+``reset_during_transfer``    ``rst_n`` falls after a cycle with a write beat   ``reset_full``
+                             or an eviction event.
+``apb_error``                An APB access answered with ``s_apb_pslverr``.    ``csr_registers``
+``irq``                      ``irq`` high.                                     ``malformed``
+============================ ================================================= =============================
+
+In ``four_arrivals`` the first of the four arrivals still fits the free cells,
+so that run gives three push-outs in its cycle. ``four_pushouts_one_victim``
+is reached by ``random_65536``, ``reset_full`` and the short target runs.

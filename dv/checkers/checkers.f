@@ -1,4 +1,5 @@
 dv/checkers/sbm_admit_checker.sv
+dv/checkers/sbm_cover.sv
 dv/checkers/sbm_csr_checker.sv
 dv/checkers/sbm_dequeue_checker.sv
 dv/checkers/sbm_free_cells_checker.sv

@@ -40,7 +40,7 @@ def read_points(path):
                     lines.add(int(part))
             if not lines or kind == "branch":
                 lines = {first, last}
-            entry = points.setdefault(key, {"count": 0, "lines": set(), "name": fields.get("h", "")})
+            entry = points.setdefault(key, {"count": 0, "lines": set(), "name": fields.get("o", "")})
             entry["count"] += int(match.group(2))
             entry["lines"] |= lines
     return points
@@ -82,8 +82,8 @@ def excluded(exclusions, source, line):
             matches = source == exclusion["file"]
         if matches and exclusion["first"] <= line <= exclusion["last"]:
             exclusion["used"] += 1
-            return True
-    return False
+            return exclusion
+    return None
 
 
 def percent(hit, total):
@@ -141,6 +141,7 @@ def main():
     for key, entry in points.items():
         kind, source, line = key[0], key[1], key[2]
         if kind == "user":
+            entry["excluded"] = excluded(exclusions, source, line)
             user[key] = entry
             continue
         if not source.startswith(options.prefix):
@@ -176,14 +177,20 @@ def main():
         where = f"{source}:{first}" if first == last else f"{source}:{first}-{last}"
         print(f"  {where:<36} {count:>4} {length:>4}")
 
-    if user:
-        hit = sum(1 for entry in user.values() if entry["count"] > 0)
-        print(f"\ncover points: {hit}/{len(user)} hit")
-        for key, entry in sorted(user.items()):
-            if entry["count"] == 0:
-                print(f"  never hit: {key[1]}:{key[2]} {entry['name']}")
-    else:
-        print("\ncover points: none in the testbench or checkers")
+    # every cover point is listed, and one never hit fails unless it is excluded
+    missed = []
+    print("\ncover points (hits)")
+    for key, entry in sorted(user.items()):
+        where = f"{key[1]}:{key[2]}"
+        note = ""
+        if entry["excluded"]:
+            note = f"  excluded ({entry['excluded']['reason']})"
+        elif entry["count"] == 0:
+            note = "  never hit"
+            missed.append(where)
+        print(f"  {where:<36} {entry['name']:<36} {entry['count']:>10}{note}")
+    if not user:
+        print("  none in the coverage data")
 
     results = []
     for kind in ("line", "branch"):
@@ -192,6 +199,15 @@ def main():
         good = total > 0 and value >= options.minimum
         results.append(good)
         print(f"{'pass' if good else 'FAIL'}: {kind} coverage {value:.1f}% (minimum {options.minimum:g}%)")
+    if not user:
+        results.append(False)
+        print("FAIL: no cover points in the coverage data")
+    else:
+        results.append(not missed)
+        if missed:
+            print(f"FAIL: {len(missed)} of {len(user)} cover points never hit")
+        else:
+            print(f"pass: all {len(user)} cover points hit")
     if errors:
         results.append(False)
         print("FAIL: exclusion file has errors")
