@@ -74,17 +74,19 @@ The test command is:
 make ci
 ```
 
-It runs `make lint test elab formal mutants`. `make lint` runs Verilator
-`-Wall` and slang on both builds and slang on the testbenches. `make test`
+It runs `make lint test elab formal formal-sim mutants coverage`.
+`make lint` runs Verilator `-Wall` and slang on both builds (and at the
+reduced size of the tests) and slang on the testbenches. `make test`
 runs the model self-test, the unit testbenches and every run of
 `dv/tests/list.tsv` (both builds, short measurements of the targets
 included), and ends with an `N passed, M failed` line. `make elab` runs the
 synthesis tool's lint on both builds. `make formal` runs the proofs of
-`formal/`. `make mutants` runs the mutant table of the units listed in
-`dv/mutants/units.txt`. Outside CI, `make targets` measures the
-requirements' targets at full length, `make coverage` measures line and
-branch coverage with Verilator, `make synth` synthesizes the full design and
-`make sim TEST=name SEED=n` runs one test. The tools and their versions are
+`formal/` and `make formal-sim` runs the same properties as assertions in
+simulation. `make mutants` runs the mutant table of the units listed in
+`dv/mutants/units.txt`. `make coverage` runs the test list under Verilator and
+requires 90 % of the RTL's lines and branches. Outside CI, `make targets`
+measures the requirements' targets at full length, `make synth` synthesizes
+the full design and `make sim TEST=name SEED=n` runs one test. The tools and their versions are
 listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which
 installs missing packages and calls the test command.
 
@@ -100,6 +102,10 @@ installs missing packages and calls the test command.
 | Worst setup slack at 400 MHz, full size | -25,408 ps | `make synth` |
 | Cells, registers, area, full size | 275,785 cells, 31,936 registers, 262,307 um2 of which 227,856 um2 in 112 RAM macros | `make synth` |
 | Initialization sweep | 258 cycles at 1,024 cells | `make test` |
+| RTL line and branch coverage | 99.5 % of Verilator's line points, 100 % of its branch points | `make coverage` |
+| Mutants | 26 killed, 2 proved equivalent, 2 waived of 30 | `make mutants` |
+| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership (depth 16), admission counts (depth 5), queue lock (depth 20) | `make formal` |
+| CI on a clean clone | about 8.5 minutes on 8 cores | `.ci/run` |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
@@ -117,5 +123,5 @@ The target figures and their set-ups are described in
 | `prev2` never read | Every run entry carries `prev2`, but the present eviction walk reads one run per cycle. Synthesis removes its 32 link RAM macros. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
-| Coverage | `make coverage` is not part of CI, and no cover points are written. |
+| Coverage points | Verilator's line points are blocks of statements, so 99.5 % of them is weaker than it reads. |
 | Bounded proofs are shallow | The admission proof reaches depth 5 and the free-cell proof depth 16 (`formal/README.rst`). |
