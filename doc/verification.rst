@@ -3,7 +3,7 @@ Saone-SBM verification
 
 The block is verified at the top level by a SystemVerilog testbench with a C
 reference model over DPI, both written from the interface specification
-alone. Five units also have testbenches of their own, and bound checkers carry
+alone. Six units also have testbenches of their own, and bound checkers carry
 the handshake, FIFO and invariant assertions of every unit. Formal proofs at
 small sizes and a mutant table complete the plan.
 
@@ -160,7 +160,9 @@ Testbench            What it checks
 ``tb_admit``         Admission and occupancy against hand-computed policy cases, both builds.
 ``tb_free_cells``    Free-cell manager against a cell scoreboard: uniqueness, recombination,
                      same-chunk frees and pops, credits, allocation of every cell after a full
-                     free. Also ``tb_addr_tree`` for the write sequencer.
+                     free.
+``tb_addr_tree``     Address tree with the free-cell manager: beats, packet order, two-cell beats,
+                     backpressure, ``tree_afull`` at reset.
 ``tb_link_mem``      Link memory against a queue model: appends, commits, detaches, walks of
                      dequeued packets, evictions, reuse of just-freed cells, resets.
 ``tb_dequeue``       Dequeue ports against stand-ins of occupancy and link memory, and the
