@@ -12,31 +12,31 @@ specification. All names and codes come from ``rtl/sbm_defs.vh``.
 Units
 -----
 
-================ ===================================================================
-Module           Job
-================ ===================================================================
-``sbm_top``      Wiring and build selection (``PUSHOUT``).
-``sbm_admit``    Registers descriptors, decides four arrivals per cycle in pipe
-                 order, owns the free count ``F`` and the claim ledger, drives
-                 verdicts, admissions, claims and surplus debits.
-``sbm_occupancy`` Per-queue length and eligible counts, port sums, held-back
-                 reservation total, dequeue-start grants, ``m_queue_nonempty``.
-``sbm_free_cells`` Chunk list, per-chunk free masks, per-queue open chunks,
-                 allocation of cells, frees by run, initialization sweep.
-``sbm_addr_tree`` Per-pipe allocation requests, address FIFOs and the write
-                 sequencer that drives ``m_wr``.
-``sbm_link_mem`` Run entries, packet records, per-queue head and tail runs,
-                 commit splicing, detach of started packets, eviction walks.
-``sbm_pushout``  Chooses queues with outstanding claims, retires evicted
-                 packets, reports them, frees their cells.
-``sbm_dequeue``  Eight egress ports: start, walk, beats, free after
-                 ``READ_LATENCY``.
-``sbm_csr``      APB4 registers, reservations, alphas, error status, interrupt.
-``sbm_stats``    Per-queue admission, drop and push-out counters.
-``sbm_fifo``     Flop FIFO.
-``sbm_ram_sp``   Single-port RAM wrapper (one access per cycle, read latency 1).
-``sbm_ram_1r1w`` One-read one-write RAM wrapper (read latency 1).
-================ ===================================================================
+==================== ===================================================================
+Module               Job
+==================== ===================================================================
+``sbm_top``          Wiring and build selection (``PUSHOUT``).
+``sbm_admit``        Registers descriptors, decides four arrivals per cycle in pipe
+                     order, owns the free count ``F`` and the claim ledger, drives
+                     verdicts, admissions, claims and surplus debits.
+``sbm_occupancy``    Per-queue length and eligible counts, port sums, held-back
+                     reservation total, dequeue-start grants, ``m_queue_nonempty``.
+``sbm_free_cells``   Chunk list, per-chunk free masks, per-queue open chunks,
+                     allocation of cells, frees by run, initialization sweep.
+``sbm_addr_tree``    Per-pipe allocation requests, address FIFOs and the write
+                     sequencer that drives ``m_wr``.
+``sbm_link_mem``     Run entries, packet records, per-queue head and tail runs,
+                     commit splicing, detach of started packets, eviction walks.
+``sbm_pushout``      Chooses queues with outstanding claims, retires evicted
+                     packets, reports them, frees their cells.
+``sbm_dequeue``      Eight egress ports: start, walk, beats, free after
+                     ``READ_LATENCY``.
+``sbm_csr``          APB4 registers, reservations, alphas, error status, interrupt.
+``sbm_stats``        Per-queue admission, drop and push-out counters.
+``sbm_fifo``         Flop FIFO.
+``sbm_ram_sp``       Single-port RAM wrapper (one access per cycle, read latency 1).
+``sbm_ram_1r1w``     One-read one-write RAM wrapper (read latency 1).
+==================== ===================================================================
 
 Cells, chunks and runs
 ----------------------

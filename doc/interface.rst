@@ -35,15 +35,15 @@ A packet of ``length`` bytes occupies ``n = (length + 127) / 128`` cells
 Parameters
 ----------
 
-============== ========= =====================================================
-Parameter      Default   Meaning
-============== ========= =====================================================
-``PUSHOUT``    1         1 builds SBM-PO (push-out LQD), 0 builds SBM-DT
-                         (drop-tail Dynamic Threshold). The ports are the same.
-``NUM_CELLS``  65536     Buffer cells, a power of two from 256 to 65,536.
-``READ_LATENCY`` 4       Cycles the packet buffer needs to read a cell after
-                         its dequeue handshake (1 to 15).
-============== ========= =====================================================
+================ ========= =====================================================
+Parameter        Default   Meaning
+================ ========= =====================================================
+``PUSHOUT``      1         1 builds SBM-PO (push-out LQD), 0 builds SBM-DT
+                           (drop-tail Dynamic Threshold). The ports are the same.
+``NUM_CELLS``    65536     Buffer cells, a power of two from 256 to 65,536.
+``READ_LATENCY`` 4         Cycles the packet buffer needs to read a cell after
+                           its dequeue handshake (1 to 15).
+================ ========= =====================================================
 
 Ports
 -----
@@ -268,25 +268,25 @@ later than the ports do. A verdict is legal when it is the decision above for
 a state that the testbench can reach by applying each of the following events
 at any cycle of its window.
 
-=========================== ================================ ==================
-Event                       Seen at the port                  Window
-=========================== ================================ ==================
-Dequeue free of a cell      ``m_deq`` handshake + READ_LATENCY  ``FREE_WINDOW`` = 64
-Surplus of an eviction      ``m_evict`` event                   ``SURPLUS_WINDOW`` = 200
-Commit of a packet          last ``m_wr`` handshake             ``COMMIT_WINDOW`` = 2048
-Dequeue start               first ``m_deq`` beat, at most
-                            ``START_WINDOW`` = 256 cycles after
-                            the start                           ``START_WINDOW`` = 256
-Reservation total ``U``     register write or length change     ``RESV_WINDOW`` = 4
-Alpha of a class            register write                      ``RESV_WINDOW`` = 4
-=========================== ================================ ==================
+=========================== ====================================== ============================
+Event                       Seen at the port                       Window
+=========================== ====================================== ============================
+Dequeue free of a cell      ``m_deq`` handshake + ``READ_LATENCY`` ``FREE_WINDOW`` = 64
+Surplus of an eviction      ``m_evict`` event                      ``SURPLUS_WINDOW`` = 200
+Commit of a packet          last ``m_wr`` handshake                ``COMMIT_WINDOW`` = 2048
+Dequeue start               first ``m_deq`` beat, at most          ``START_WINDOW`` = 256
+                            ``START_WINDOW`` cycles after the
+                            start
+Reservation total ``U``     register write or length change        ``RESV_WINDOW`` = 4
+Alpha of a class            register write                         ``RESV_WINDOW`` = 4
+=========================== ====================================== ============================
 
 The commit and start windows are those of the present implementation, whose
 link memory has a single port shared by run writes, commits, detaches,
 eviction walks and dequeue reads. A commit waits behind the packet of its
 queue under eviction, and a start waits for the same lock. The largest
 values seen in the ``make test`` runs are 688 cycles from the last address
-handshake to the commit and 83 cycles from the start to the first beat. They
+handshake to the commit and 164 cycles from the start to the first beat. They
 are not derived bounds.
 
 The victim port is chosen from exact port lengths in the SBM-PO build as it
