@@ -78,4 +78,38 @@
 `define SBM_ERR_APB        2
 `define SBM_ERR_BITS       3
 
+// decision path timing, in cycles
+`define SBM_VERDICT_LATENCY 4
+`define SBM_COMMIT_DELAY    2
+`define SBM_FREE_DELAY      2
+`define SBM_REPORT_DELAY    2
+`define SBM_REG_DELAY       2
+`define SBM_RESV_LAG        4
+`define SBM_START_BEAT      2
+
+// per-queue windows and commit sequence
+`define SBM_WINDOW_PACKETS  16
+`define SBM_WINDOW_COUNT_W  5
+`define SBM_WINDOW_SUM_W    11
+`define SBM_SEQ_W           16
+`define SBM_RESV_W          17
+
+// claim record, per class: {seq, first_cell, beyond, named}
+`define SBM_NAMED_W         5
+`define SBM_BEYOND_W        7
+`define SBM_TAKEN_W         8
+`define SBM_CLAIM_CLASS_W(cw) (`SBM_NAMED_W + `SBM_BEYOND_W + (cw) + `SBM_SEQ_W)
+`define SBM_CLAIM_NAMED_LSB   0
+`define SBM_CLAIM_BEYOND_LSB  5
+`define SBM_CLAIM_FIRST_LSB   12
+`define SBM_CLAIM_SEQ_LSB(cw) (12 + (cw))
+
+// eviction report covered and surplus cells
+`define SBM_COVERED_W       7
+`define SBM_SURPLUS_W       7
+
+// narrow signed changes within one decision cycle, and the bound that saturated counts keep
+`define SBM_DELTA_W         12
+`define SBM_DELTA_LIMIT     1023
+
 `endif
