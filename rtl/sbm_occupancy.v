@@ -1,26 +1,30 @@
 `include "sbm_defs.vh"
 
 module sbm_occupancy #(
-    parameter NUM_CELLS = 65536
+    parameter NUM_CELLS = 65536,
+    parameter PUSHOUT   = 1
 ) (
     input wire clk,
     input wire rst_n,
 
-    input wire [ 3:0] adm_valid,
-    input wire [23:0] adm_queue,
-    input wire [27:0] adm_cells,
+    input wire [64*($clog2(NUM_CELLS)+1)-1:0] dec_queue_len,
+    input wire [64*($clog2(NUM_CELLS)+1)-1:0] dec_queue_elig,
+    input wire [ 8*($clog2(NUM_CELLS)+1)-1:0] dec_port_len,
+    input wire [  64*`SBM_WINDOW_COUNT_W-1:0] dec_window_pops,
+    input wire [                        63:0] dec_region_open,
+    input wire [        64*`SBM_BEYOND_W-1:0] dec_region_cells,
 
-    input wire [      3:0] adm_claim_valid,
-    input wire [     11:0] adm_claim_port,
-    input wire [4*8*7-1:0] adm_claim_take,
+    input wire [                    3:0] tr_append_valid,
+    input wire [                    3:0] tr_append_last,
+    input wire [                   23:0] tr_append_queue,
+    input wire [                   55:0] tr_append_length,
+    input wire [4*$clog2(NUM_CELLS)-1:0] tr_append_cell0,
 
-    input wire [ 3:0] adm_surplus_valid,
-    input wire [23:0] adm_surplus_queue,
-    input wire [27:0] adm_surplus_cells,
-
-    input wire [ 3:0] lm_commit_valid,
-    input wire [23:0] lm_commit_queue,
-    input wire [27:0] lm_commit_cells,
+    input wire [                 3:0] po_report_valid,
+    input wire [                23:0] po_report_queue,
+    input wire [                 3:0] po_report_beyond,
+    input wire [4*`SBM_COVERED_W-1:0] po_report_covered,
+    input wire [4*`SBM_SURPLUS_W-1:0] po_report_surplus,
 
     input wire [63:0] lm_head_valid,
     input wire [64*7-1:0] lm_head_cells,
@@ -28,17 +32,27 @@ module sbm_occupancy #(
     input  wire [ 7:0] dq_start_req,
     input  wire [23:0] dq_start_class,
     output wire [ 7:0] occ_start_grant,
+    output wire [ 7:0] occ_start_empty,
 
     output wire [ 7:0] occ_start_valid,
     output wire [47:0] occ_start_queue,
     output wire [55:0] occ_start_cells,
+    output wire [ 7:0] occ_start_window,
 
-    input wire [8*17-1:0] csr_resv,
+    input wire [8*`SBM_RESV_W-1:0] csr_resv,
 
     output wire [64*($clog2(NUM_CELLS)+1)-1:0] occ_queue_len,
     output wire [64*($clog2(NUM_CELLS)+1)-1:0] occ_queue_elig,
     output wire [ 8*($clog2(NUM_CELLS)+1)-1:0] occ_port_len,
-    output wire [   ($clog2(NUM_CELLS)+1)-1:0] occ_resv_unused,
+
+    output wire [ 64*`SBM_WINDOW_PACKETS*`SBM_PKT_CELLS_W-1:0] occ_window_cells,
+    output wire [64*`SBM_WINDOW_PACKETS*$clog2(NUM_CELLS)-1:0] occ_window_first,
+    output wire [                  64*`SBM_WINDOW_COUNT_W-1:0] occ_window_count,
+    output wire [                                        63:0] occ_beyond_open,
+    output wire [                           64*`SBM_SEQ_W-1:0] occ_commit_seq,
+
+    output wire [   ($clog2(NUM_CELLS)+1)-1:0] occ_resv_total,
+    output wire [64*($clog2(NUM_CELLS)+1)-1:0] occ_resv_own,
 
     output wire [63:0] m_queue_nonempty
 );
@@ -52,13 +66,26 @@ module sbm_occupancy #(
   localparam PORT_W = `SBM_PORT_W;
   localparam CLASS_W = `SBM_CLASS_W;
   localparam QUEUE_W = `SBM_QUEUE_W;
+  localparam LEN_W = `SBM_LEN_W;
   localparam CELLS_W = `SBM_PKT_CELLS_W;
-  localparam RESV_W = 17;
-  localparam TAKE_BITS = CLASSES * CELLS_W;
+  localparam RESV_W = `SBM_RESV_W;
+  localparam ENTRIES = `SBM_WINDOW_PACKETS;
+  localparam COUNT_W = `SBM_WINDOW_COUNT_W;
+  localparam SEQ_W = `SBM_SEQ_W;
+  localparam BEYOND_W = `SBM_BEYOND_W;
+  localparam COVERED_W = `SBM_COVERED_W;
+  localparam SURPLUS_W = `SBM_SURPLUS_W;
+  localparam LANES = 4;
+  localparam ENTRY_W = CW + CELLS_W;
+  localparam WINDOW_W = ENTRIES * ENTRY_W;
+  localparam [COUNT_W-1:0] FULL_COUNT = ENTRIES;
 
-  // per-queue events sum to less than 2^10 cells a cycle
-  localparam DELTA_W = NW + 2;
-  localparam SUM_W = NW + RESV_W;
+  // decision cycles with named packets tracked apart per queue
+  localparam BATCHES = 4;
+
+  // widths of the per-port sums and of the reservation total
+  localparam PORT_SUM_W = RESV_W + 3;
+  localparam TOTAL_W = RESV_W + 6;
 
   localparam QLEN_BITS = QUEUES * NW;
   localparam PLEN_BITS = PORTS * NW;
@@ -66,41 +93,144 @@ module sbm_occupancy #(
   reg [    QLEN_BITS-1:0] len_reg;
   reg [    QLEN_BITS-1:0] elig_reg;
   reg [    PLEN_BITS-1:0] plen_reg;
-  reg [           NW-1:0] unused_reg;
   reg [       QUEUES-1:0] nonempty_reg;
 
-  // dequeue start grants
-  reg [        PORTS-1:0] grant;
-  reg [PORTS*QUEUE_W-1:0] start_queue;
-  reg [PORTS*CELLS_W-1:0] start_cells;
-  reg [       QUEUES-1:0] may_start;
+  // a packet's first cell is the cell0 of its first beat
+  reg [        PIPES-1:0] in_packet_reg;
+  reg [     PIPES*CW-1:0] first_cell_reg;
+  reg [        PIPES-1:0] commit_valid_reg;
+  reg [PIPES*QUEUE_W-1:0] commit_queue_reg;
+  reg [PIPES*CELLS_W-1:0] commit_cells_reg;
+  reg [     PIPES*CW-1:0] commit_first_reg;
 
-  always @* begin : start_grant
-    integer port;
-    integer queue;
-    reg [QUEUE_W-1:0] requested;
-
-    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
-      may_start[queue] = lm_head_valid[queue]
-          && ({{(NW - CELLS_W) {1'b0}}, lm_head_cells[queue*CELLS_W+:CELLS_W]}
-              <= elig_reg[queue*NW+:NW]);
+  always @(posedge clk) begin : commit_capture
+    integer lane;
+    reg [LEN_W-1:0] length;
+    if (!rst_n) begin
+      in_packet_reg    <= {PIPES{1'b0}};
+      commit_valid_reg <= {PIPES{1'b0}};
+    end else begin
+      for (lane = 0; lane < PIPES; lane = lane + 1) begin
+        if (tr_append_valid[lane]) in_packet_reg[lane] <= !tr_append_last[lane];
+        if (tr_append_valid[lane] && !in_packet_reg[lane])
+          first_cell_reg[lane*CW+:CW] <= tr_append_cell0[lane*CW+:CW];
+      end
+      commit_valid_reg <= tr_append_valid & tr_append_last;
     end
-
-    for (port = 0; port < PORTS; port = port + 1) begin
-      requested = {port[PORT_W-1:0], dq_start_class[port*CLASS_W+:CLASS_W]};
-      grant[port] = dq_start_req[port] && may_start[requested];
-      start_queue[port*QUEUE_W+:QUEUE_W] = requested;
-      start_cells[port*CELLS_W+:CELLS_W] =
-          grant[port] ? lm_head_cells[requested*CELLS_W+:CELLS_W] : {CELLS_W{1'b0}};
+    for (lane = 0; lane < PIPES; lane = lane + 1) begin
+      length = tr_append_length[lane*LEN_W+:LEN_W];
+      commit_queue_reg[lane*QUEUE_W+:QUEUE_W] <= tr_append_queue[lane*QUEUE_W+:QUEUE_W];
+      commit_cells_reg[lane*CELLS_W+:CELLS_W] <= length[`SBM_CELL_SHIFT+:CELLS_W]
+          + {{(CELLS_W - 1) {1'b0}}, (length[`SBM_CELL_SHIFT-1:0] != 0)};
+      commit_first_reg[lane*CW+:CW] <= in_packet_reg[lane] ? first_cell_reg[lane*CW+:CW] :
+          tr_append_cell0[lane*CW+:CW];
     end
   end
 
-  assign occ_start_grant = grant;
-  assign occ_start_valid = grant;
-  assign occ_start_queue = start_queue;
-  assign occ_start_cells = start_cells;
+  // eviction reports of beyond parts
+  reg [          LANES-1:0] report_valid_reg;
+  reg [  LANES*QUEUE_W-1:0] report_queue_reg;
+  reg [LANES*COVERED_W-1:0] report_covered_reg;
+  reg [LANES*SURPLUS_W-1:0] report_surplus_reg;
 
-  // per-queue gains and losses of this cycle
+  reg [          LANES-1:0] report_named_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      report_valid_reg <= {LANES{1'b0}};
+      report_named_reg <= {LANES{1'b0}};
+    end else begin
+      report_valid_reg <= (PUSHOUT != 0) ? po_report_valid & po_report_beyond : {LANES{1'b0}};
+      report_named_reg <= (PUSHOUT != 0) ? po_report_valid & ~po_report_beyond : {LANES{1'b0}};
+    end
+  end
+
+  always @(posedge clk) begin
+    report_queue_reg   <= po_report_queue;
+    report_covered_reg <= po_report_covered;
+    report_surplus_reg <= po_report_surplus;
+  end
+
+  // claimed regions, windows and commit counts
+  wire [         QUEUES-1:0] beyond_open;
+  wire [      QLEN_BITS-1:0] below_cells;
+  wire [QUEUES*WINDOW_W-1:0] window;
+  wire [ QUEUES*COUNT_W-1:0] window_count;
+  wire [   QUEUES*SEQ_W-1:0] commit_seq;
+  wire [         QUEUES-1:0] head_named;
+
+  // cells held by a window, summed as a tree
+  function [NW-1:0] window_total;
+    input [WINDOW_W-1:0] entries;
+    input [COUNT_W-1:0] count;
+    integer entry;
+    integer level;
+    reg [ENTRIES*NW-1:0] sum;
+    begin
+      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
+        sum[entry*NW+:NW] = (entry < count) ?
+            {{(NW - CELLS_W) {1'b0}}, entries[entry*ENTRY_W+CW+:CELLS_W]} : {NW{1'b0}};
+      end
+      for (level = 1; level < ENTRIES; level = level * 2) begin
+        for (entry = 0; entry < ENTRIES; entry = entry + 2 * level) begin
+          sum[entry*NW+:NW] = sum[entry*NW+:NW] + sum[(entry+level)*NW+:NW];
+        end
+      end
+      window_total = sum[NW-1:0];
+    end
+  endfunction
+
+  // the head is in the window when nothing eligible lies outside it
+  reg [QUEUES-1:0] head_in_window;
+
+  always @* begin : window_heads
+    integer queue;
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      head_in_window[queue] = (window_count[queue*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}})
+          && (elig_reg[queue*NW+:NW] == window_total(window[queue*WINDOW_W+:WINDOW_W],
+                                                     window_count[queue*COUNT_W+:COUNT_W]));
+    end
+  end
+
+  // dequeue start grants from registers
+  reg [        PORTS-1:0] grant;
+  reg [        PORTS-1:0] empty;
+  reg [PORTS*QUEUE_W-1:0] start_queue;
+  reg [PORTS*CELLS_W-1:0] start_cells;
+  reg [        PORTS-1:0] start_window;
+
+  always @* begin : start_grant
+    integer port;
+    reg [QUEUE_W-1:0] queue;
+    reg [NW-1:0] head_cells;
+    reg [NW-1:0] elig;
+    reg below;
+    reg shown;
+
+    for (port = 0; port < PORTS; port = port + 1) begin
+      queue = {port[PORT_W-1:0], dq_start_class[port*CLASS_W+:CLASS_W]};
+      head_cells = {{(NW - CELLS_W) {1'b0}}, lm_head_cells[queue*CELLS_W+:CELLS_W]};
+      elig = elig_reg[queue*NW+:NW];
+      below = !beyond_open[queue] || (head_cells <= below_cells[queue*NW+:NW]);
+      shown = lm_head_valid[queue] && !head_named[queue];
+      grant[port] = dq_start_req[port] && (elig != {NW{1'b0}}) && shown && below;
+      empty[port] = dq_start_req[port] && ((elig == {NW{1'b0}}) || (shown && !below));
+      start_queue[port*QUEUE_W+:QUEUE_W] = queue;
+      start_cells[port*CELLS_W+:CELLS_W] = grant[port] ? head_cells[CELLS_W-1:0] : {CELLS_W{1'b0}};
+
+      start_window[port] = grant[port] && head_in_window[queue];
+    end
+  end
+
+
+  assign occ_start_grant  = grant;
+  assign occ_start_empty  = empty;
+  assign occ_start_valid  = grant;
+  assign occ_start_queue  = start_queue;
+  assign occ_start_cells  = start_cells;
+  assign occ_start_window = (PUSHOUT != 0) ? start_window : {PORTS{1'b0}};
+
+  // commits and straddler surplus after the decisions
   reg [QLEN_BITS-1:0] len_next;
   reg [QLEN_BITS-1:0] elig_next;
   reg [PLEN_BITS-1:0] plen_next;
@@ -108,68 +238,241 @@ module sbm_occupancy #(
   always @* begin : count_update
     integer queue;
     integer lane;
-    reg [PORT_W-1:0] port;
-    reg [CLASS_W-1:0] class_index;
-    reg [DELTA_W-1:0] admitted;
-    reg [DELTA_W-1:0] committed;
-    reg [DELTA_W-1:0] removed;
-    reg [DELTA_W-1:0] port_gain[0:PORTS-1];
-    reg [DELTA_W-1:0] port_loss[0:PORTS-1];
+    reg [NW-1:0] surplus;
+    reg [NW-1:0] committed;
 
-    for (queue = 0; queue < PORTS; queue = queue + 1) begin
-      port_gain[queue] = {DELTA_W{1'b0}};
-      port_loss[queue] = {DELTA_W{1'b0}};
-    end
-
+    len_next  = dec_queue_len;
+    elig_next = dec_queue_elig;
+    plen_next = dec_port_len;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
-      port = queue[QUEUE_W-1:CLASS_W];
-      class_index = queue[CLASS_W-1:0];
-      admitted = {DELTA_W{1'b0}};
-      committed = {DELTA_W{1'b0}};
-      removed = {DELTA_W{1'b0}};
-
-      for (lane = 0; lane < PIPES; lane = lane + 1) begin
-        if (adm_valid[lane] && adm_queue[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
-          admitted = admitted + {{(DELTA_W - CELLS_W) {1'b0}}, adm_cells[lane*CELLS_W+:CELLS_W]};
-        if (adm_claim_valid[lane] && adm_claim_port[lane*PORT_W+:PORT_W] == port)
-          removed = removed + {{(DELTA_W - CELLS_W) {1'b0}}, adm_claim_take[lane*TAKE_BITS+class_index*CELLS_W+:CELLS_W]};
-        if (adm_surplus_valid[lane] &&
-            adm_surplus_queue[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
-          removed = removed + {{(DELTA_W - CELLS_W) {1'b0}}, adm_surplus_cells[lane*CELLS_W+:CELLS_W]};
-        if (lm_commit_valid[lane] && lm_commit_queue[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
-          committed = committed + {{(DELTA_W - CELLS_W) {1'b0}}, lm_commit_cells[lane*CELLS_W+:CELLS_W]};
+      surplus   = {NW{1'b0}};
+      committed = {NW{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
+          surplus = surplus
+              + {{(NW - SURPLUS_W) {1'b0}}, report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W]};
+        if (commit_valid_reg[lane] && commit_queue_reg[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
+          committed = committed
+              + {{(NW - CELLS_W) {1'b0}}, commit_cells_reg[lane*CELLS_W+:CELLS_W]};
       end
-
-      if (grant[port] && dq_start_class[port*CLASS_W+:CLASS_W] == class_index)
-        removed = removed + {{(DELTA_W - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]};
-
-      len_next[queue*NW+:NW] = len_reg[queue*NW+:NW] + admitted[NW-1:0] - removed[NW-1:0];
-      elig_next[queue*NW+:NW] = elig_reg[queue*NW+:NW] + committed[NW-1:0] - removed[NW-1:0];
-      port_gain[port] = port_gain[port] + admitted;
-      port_loss[port] = port_loss[port] + removed;
+      len_next[queue*NW+:NW] = len_next[queue*NW+:NW] - surplus;
+      elig_next[queue*NW+:NW] = elig_next[queue*NW+:NW] + committed - surplus;
+      plen_next[(queue>>CLASS_W)*NW+:NW] = plen_next[(queue>>CLASS_W)*NW+:NW] - surplus;
     end
-
-    for (queue = 0; queue < PORTS; queue = queue + 1)
-    plen_next[queue*NW+:NW] =
-          plen_reg[queue*NW+:NW] + port_gain[queue][NW-1:0] - port_loss[queue][NW-1:0];
   end
 
-  // held-back reservation total, one cycle behind the lengths
-  // admission keeps a copy of the lengths delayed to match, so a deeper
-  // pipeline here needs the same depth there
-  reg [SUM_W-1:0] unused_sum;
+  genvar queue_index;
+  generate
+    if (PUSHOUT != 0) begin : g_windows
+      for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin : g_queue
+        reg [WINDOW_W-1:0] window_reg;
+        reg [ COUNT_W-1:0] count_reg;
+        reg [BEYOND_W-1:0] beyond_reg;
+        reg [      NW-1:0] below_reg;
+        reg [   SEQ_W-1:0] seq_reg;
 
-  always @* begin : reservation_total
-    integer queue;
-    reg [SUM_W-1:0] resv;
-    reg [SUM_W-1:0] length;
+        localparam [QUEUE_W-1:0] QUEUE = queue_index;
+        wire [PORT_W-1:0] port = QUEUE[QUEUE_W-1:CLASS_W];
+        wire [CLASS_W-1:0] class_index = QUEUE[CLASS_W-1:0];
+        wire start_here = grant[port] && dq_start_class[port*CLASS_W+:CLASS_W] == class_index;
+        wire [COUNT_W-1:0] pops = dec_window_pops[queue_index*COUNT_W+:COUNT_W];
 
-    unused_sum = {SUM_W{1'b0}};
-    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
-      resv   = {{(SUM_W - RESV_W) {1'b0}}, csr_resv[queue[CLASS_W-1:0]*RESV_W+:RESV_W]};
-      length = {{(SUM_W - NW) {1'b0}}, len_reg[queue*NW+:NW]};
-      if (resv > length) unused_sum = unused_sum + (resv - length);
+        reg [WINDOW_W-1:0] window_next;
+        reg [COUNT_W-1:0] count_next;
+        reg [BEYOND_W-1:0] beyond_next;
+        reg [NW-1:0] below_next;
+        reg [SEQ_W-1:0] seq_next;
+        reg [NW-1:0] surplus;
+
+        always @* begin : window_update
+          integer lane;
+          reg [2:0] pushes;
+          reg [COUNT_W-1:0] kept;
+          reg [WINDOW_W-1:0] popped;
+          reg [BEYOND_W-1:0] covered;
+
+          // pops from the top, then commits pushed in pipe order
+          popped = window_reg >> (pops * ENTRY_W);
+          kept = count_reg - {{(COUNT_W - 1) {1'b0}}, start_here && start_window[port]} - pops;
+          window_next = popped;
+          pushes = 3'd0;
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            if (commit_valid_reg[lane] && commit_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE) begin
+              window_next = {
+                window_next[WINDOW_W-ENTRY_W-1:0],
+                commit_cells_reg[lane*CELLS_W+:CELLS_W],
+                commit_first_reg[lane*CW+:CW]
+              };
+              pushes = pushes + 3'd1;
+            end
+          end
+          count_next = kept + {{(COUNT_W - 3) {1'b0}}, pushes};
+          if (count_next > FULL_COUNT) count_next = FULL_COUNT;
+          seq_next = seq_reg + {{(SEQ_W - 3) {1'b0}}, pushes};
+
+          // claimed region, less the covered cells and the straddler surplus
+          covered  = {BEYOND_W{1'b0}};
+          surplus  = {NW{1'b0}};
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE) begin
+              covered = covered + report_covered_reg[lane*COVERED_W+:BEYOND_W];
+              surplus = surplus
+                  + {{(NW - SURPLUS_W) {1'b0}}, report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W]};
+            end
+          end
+          beyond_next = beyond_reg - covered;
+          below_next = below_reg - surplus
+              - (start_here ? {{(NW - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
+                 {NW{1'b0}});
+          if (dec_region_open[queue_index]) begin
+            beyond_next = dec_region_cells[queue_index*BEYOND_W+:BEYOND_W];
+            below_next  = dec_queue_elig[queue_index*NW+:NW];
+          end else if (beyond_next == {BEYOND_W{1'b0}}) below_next = {NW{1'b0}};
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            count_reg  <= {COUNT_W{1'b0}};
+            beyond_reg <= {BEYOND_W{1'b0}};
+            below_reg  <= {NW{1'b0}};
+            seq_reg    <= {SEQ_W{1'b0}};
+          end else begin
+            count_reg  <= count_next;
+            beyond_reg <= beyond_next;
+            below_reg  <= below_next;
+            seq_reg    <= seq_next;
+          end
+        end
+
+        always @(posedge clk) window_reg <= window_next;
+
+        // named packets not yet reported, one batch per decision cycle, oldest first
+        reg [BATCHES*NW-1:0] batch_count_reg;
+        reg [BATCHES*NW-1:0] batch_below_reg;
+        reg [BATCHES*NW-1:0] batch_count_next;
+        reg [BATCHES*NW-1:0] batch_below_next;
+
+        // Each batch holds the eligible cells below its oldest packet. A batch
+        // that finds every slot used joins the newest one, which only delays starts.
+        always @* begin : named_update
+          integer lane;
+          integer batch;
+          reg [2:0] reported;
+          reg [NW-1:0] started;
+          reg [NW-1:0] left;
+          reg [NW-1:0] cells;
+          reg [NW-1:0] unreported;
+          reg [NW-1:0] retired;
+          reg placed;
+
+          reported = 3'd0;
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            if (report_named_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE)
+              reported = reported + 3'd1;
+          end
+          started = start_here ? {{(NW - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
+              {NW{1'b0}};
+          left = dec_queue_elig[queue_index*NW+:NW] - surplus;
+
+          // starts below, a straddler below, claims from the top
+          batch_count_next = batch_count_reg;
+          for (batch = 0; batch < BATCHES; batch = batch + 1) begin
+            cells = batch_below_reg[batch*NW+:NW];
+            cells = (cells > started) ? cells - started : {NW{1'b0}};
+            if (batch_below_reg[batch*NW+:NW] >= below_reg)
+              cells = (cells > surplus) ? cells - surplus : {NW{1'b0}};
+            if (cells > left) cells = left;
+            batch_below_next[batch*NW+:NW] = cells;
+          end
+
+          // reports retire the oldest batches, claims of two lanes may share a cycle
+          unreported = {{(NW - 3) {1'b0}}, reported};
+          for (batch = 0; batch < BATCHES; batch = batch + 1) begin
+            retired = (batch_count_next[batch*NW+:NW] < unreported) ?
+                batch_count_next[batch*NW+:NW] : unreported;
+            batch_count_next[batch*NW+:NW] = batch_count_next[batch*NW+:NW] - retired;
+            unreported = unreported - retired;
+          end
+          for (batch = 0; batch < BATCHES; batch = batch + 1) begin
+            if (batch_count_next[0+:NW] == {NW{1'b0}}) begin
+              batch_count_next = batch_count_next >> NW;
+              batch_below_next = batch_below_next >> NW;
+            end
+          end
+
+          // this cycle's named packets lie above every eligible cell left
+          placed = 1'b0;
+          if (pops != {COUNT_W{1'b0}}) begin
+            for (batch = 0; batch < BATCHES; batch = batch + 1) begin
+              if (!placed && batch_count_next[batch*NW+:NW] == {NW{1'b0}}) begin
+                batch_count_next[batch*NW+:NW] = {{(NW - COUNT_W) {1'b0}}, pops};
+                batch_below_next[batch*NW+:NW] = left;
+                placed = 1'b1;
+              end
+            end
+            if (!placed)
+              batch_count_next[(BATCHES-1)*NW+:NW] = batch_count_next[(BATCHES-1)*NW+:NW] +
+                  {{(NW - COUNT_W) {1'b0}}, pops};
+          end
+        end
+
+        always @(posedge clk) begin
+          if (!rst_n) begin
+            batch_count_reg <= {BATCHES * NW{1'b0}};
+            batch_below_reg <= {BATCHES * NW{1'b0}};
+          end else begin
+            batch_count_reg <= batch_count_next;
+            batch_below_reg <= batch_below_next;
+          end
+        end
+
+        // the head registers then hold the oldest named packet
+        assign head_named[queue_index] = (batch_count_reg[0+:NW] != {NW{1'b0}}) &&
+            (batch_below_reg[0+:NW] == {NW{1'b0}});
+
+        assign window[queue_index*WINDOW_W+:WINDOW_W] = window_reg;
+        assign window_count[queue_index*COUNT_W+:COUNT_W] = count_reg;
+        assign beyond_open[queue_index] = (beyond_reg != {BEYOND_W{1'b0}});
+        assign below_cells[queue_index*NW+:NW] = below_reg;
+        assign commit_seq[queue_index*SEQ_W+:SEQ_W] = seq_reg;
+      end
+    end else begin : g_no_windows
+      assign window       = {QUEUES{{WINDOW_W{1'b0}}}};
+      assign window_count = {QUEUES * COUNT_W{1'b0}};
+      assign beyond_open  = {QUEUES{1'b0}};
+      assign below_cells  = {QLEN_BITS{1'b0}};
+      assign commit_seq   = {QUEUES * SEQ_W{1'b0}};
+      assign head_named   = {QUEUES{1'b0}};
+
+      // the threshold build takes no claims
+      wire unused_claims = ^{dec_window_pops, dec_region_open, dec_region_cells, commit_first_reg,
+                             report_covered_reg, report_named_reg};
     end
+  endgenerate
+
+  // window fields for the loop
+  genvar entry_index;
+  generate
+    for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin : g_fields
+      for (entry_index = 0; entry_index < ENTRIES; entry_index = entry_index + 1) begin : g_entry
+        assign occ_window_first[(queue_index*ENTRIES+entry_index)*CW+:CW] =
+            window[queue_index*WINDOW_W+entry_index*ENTRY_W+:CW];
+        assign occ_window_cells[(queue_index*ENTRIES+entry_index)*CELLS_W+:CELLS_W] =
+            window[queue_index*WINDOW_W+entry_index*ENTRY_W+CW+:CELLS_W];
+      end
+    end
+  endgenerate
+
+  assign occ_window_count = window_count;
+  assign occ_beyond_open  = beyond_open;
+  assign occ_commit_seq   = commit_seq;
+
+  reg [QUEUES-1:0] nonempty_next;
+
+  always @* begin : nonempty
+    integer queue;
+    for (queue = 0; queue < QUEUES; queue = queue + 1)
+    nonempty_next[queue] = (elig_next[queue*NW+:NW] != {NW{1'b0}});
   end
 
   always @(posedge clk) begin
@@ -177,21 +480,75 @@ module sbm_occupancy #(
       len_reg      <= {QLEN_BITS{1'b0}};
       elig_reg     <= {QLEN_BITS{1'b0}};
       plen_reg     <= {PLEN_BITS{1'b0}};
-      unused_reg   <= {NW{1'b0}};
       nonempty_reg <= {QUEUES{1'b0}};
     end else begin
       len_reg      <= len_next;
       elig_reg     <= elig_next;
       plen_reg     <= plen_next;
-      unused_reg   <= unused_sum[NW-1:0];
-      nonempty_reg <= may_start;
+      nonempty_reg <= nonempty_next;
+    end
+  end
+
+  // held-back reservation total of decision cycle X, from len of S(X-4)
+  reg [  CLASSES*RESV_W-1:0] resv_used_reg;
+  reg [  CLASSES*RESV_W-1:0] resv_lag_reg;
+  reg [       QLEN_BITS-1:0] unused_reg;
+  reg [       QLEN_BITS-1:0] own_reg;
+  reg [PORTS*PORT_SUM_W-1:0] port_unused_reg;
+  reg [              NW-1:0] total_reg;
+
+  reg [       QLEN_BITS-1:0] unused;
+  reg [PORTS*PORT_SUM_W-1:0] port_unused;
+  reg [         TOTAL_W-1:0] total;
+
+  always @* begin : reservation_total
+    integer queue;
+    integer port;
+    reg [PORT_SUM_W-1:0] resv;
+    reg [PORT_SUM_W-1:0] length;
+    reg [PORT_SUM_W-1:0] share;
+    reg [PORT_SUM_W-1:0] port_sum;
+
+    for (port = 0; port < PORTS; port = port + 1) begin
+      port_sum = {PORT_SUM_W{1'b0}};
+      for (queue = port * CLASSES; queue < (port + 1) * CLASSES; queue = queue + 1) begin
+        resv = {{(PORT_SUM_W - RESV_W) {1'b0}}, resv_lag_reg[(queue-port*CLASSES)*RESV_W+:RESV_W]};
+        length = {{(PORT_SUM_W - NW) {1'b0}}, len_reg[queue*NW+:NW]};
+        share = (resv > length) ? resv - length : {PORT_SUM_W{1'b0}};
+        unused[queue*NW+:NW] = share[NW-1:0];
+        port_sum = port_sum + share;
+      end
+      port_unused[port*PORT_SUM_W+:PORT_SUM_W] = port_sum;
+    end
+
+    total = {TOTAL_W{1'b0}};
+    for (port = 0; port < PORTS; port = port + 1)
+    total = total + {{(TOTAL_W - PORT_SUM_W) {1'b0}}, port_unused_reg[port*PORT_SUM_W+:PORT_SUM_W]};
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      resv_used_reg   <= {CLASSES * RESV_W{1'b0}};
+      resv_lag_reg    <= {CLASSES * RESV_W{1'b0}};
+      unused_reg      <= {QLEN_BITS{1'b0}};
+      own_reg         <= {QLEN_BITS{1'b0}};
+      port_unused_reg <= {PORTS * PORT_SUM_W{1'b0}};
+      total_reg       <= {NW{1'b0}};
+    end else begin
+      resv_used_reg   <= csr_resv;
+      resv_lag_reg    <= resv_used_reg;
+      port_unused_reg <= port_unused;
+      unused_reg      <= unused;
+      own_reg         <= unused_reg;
+      total_reg       <= total[NW-1:0];
     end
   end
 
   assign occ_queue_len    = len_reg;
   assign occ_queue_elig   = elig_reg;
   assign occ_port_len     = plen_reg;
-  assign occ_resv_unused  = unused_reg;
+  assign occ_resv_total   = total_reg;
+  assign occ_resv_own     = own_reg;
   assign m_queue_nonempty = nonempty_reg;
 
 endmodule

@@ -1,6 +1,11 @@
 -Irtl
+rtl/sbm_admit_step.v
+rtl/sbm_admit_loop.v
 rtl/sbm_admit.v
 rtl/sbm_occupancy.v
 dv/checkers/sbm_admit_checker.sv
 dv/checkers/sbm_occupancy_checker.sv
 dv/unit/admit/tb_admit.sv
+dv/model/sbm_model.c
+dv/model/sbm_ideal.c
+dv/unit/admit/tb_admit_dpi.c

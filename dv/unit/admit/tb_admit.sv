@@ -3,181 +3,220 @@
 module tb_admit;
 
   localparam int NUM_CELLS = 1024;
-  localparam int NW = $clog2(NUM_CELLS) + 1;
+  localparam int CW = $clog2(NUM_CELLS);
+  localparam int NW = CW + 1;
+  localparam int READ_LATENCY = 4;
+  localparam int RING = 4096;
 
   localparam int ADMIT = `SBM_VERDICT_ADMIT;
   localparam int PUSHOUT = `SBM_VERDICT_ADMIT_PUSHOUT;
   localparam int DROP_POLICY = `SBM_VERDICT_DROP_POLICY;
   localparam int DROP_THRESHOLD = `SBM_VERDICT_DROP_THRESHOLD;
   localparam int MALFORMED = `SBM_VERDICT_DROP_MALFORMED;
+  localparam int NONE = -1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
   logic init_done = 1'b0;
-  logic tree_afull = 1'b0;
-  logic threshold_mode = 1'b0;
 
   always #5 clk = ~clk;
 
-  // stimulus shared by both builds
+  // stimulus, shared by both builds
   logic [3:0] desc_valid = '0;
   logic [11:0] desc_port = '0;
   logic [11:0] desc_class = '0;
   logic [55:0] desc_length = '0;
+  logic [3:0] append_valid = '0;
+  logic [3:0] append_last = '0;
+  logic [23:0] append_queue = '0;
+  logic [55:0] append_length = '0;
+  logic [4*CW-1:0] append_cell0 = '0;
   logic [3:0] report_valid = '0;
   logic [23:0] report_queue = '0;
-  logic [27:0] report_cells = '0;
-  logic [4:0] credit_dequeue = '0;
-  logic [4:0] credit_evict = '0;
-  logic [3:0] commit_valid = '0;
-  logic [23:0] commit_queue = '0;
-  logic [27:0] commit_cells = '0;
+  logic [3:0] report_beyond = '0;
+  logic [27:0] report_covered = '0;
+  logic [27:0] report_surplus = '0;
   logic [63:0] head_valid = '0;
   logic [64*7-1:0] head_cells = '0;
   logic [7:0] start_req = '0;
   logic [23:0] start_class = '0;
+  logic [7:0] deq_valid = '0;
+  logic [7:0] deq_ready = '0;
+  logic [7:0] deq_empty = '0;
   logic [8*17-1:0] csr_resv = '0;
   logic [8*4-1:0] csr_alpha = '0;
+  logic tree_afull = 1'b0;
+  logic claim_afull = 1'b0;
 
-  // one harness per build, the idle one sees no events
-  typedef struct packed {
-    logic [3:0]  desc_valid;
-    logic [3:0]  report_valid;
-    logic [4:0]  credit_dequeue;
-    logic [4:0]  credit_evict;
-    logic [3:0]  commit_valid;
-    logic [63:0] head_valid;
-    logic [7:0]  start_req;
-  } events_t;
-
-  events_t live;
-  events_t idle;
-  assign live = '{
-          desc_valid,
-          report_valid,
-          credit_dequeue,
-          credit_evict,
-          commit_valid,
-          head_valid,
-          start_req
-      };
-  assign idle = '0;
+  // the threshold build sees commits and starts only in the directed tests
+  logic dt_live = 1'b1;
+  wire [3:0] dt_append_valid = append_valid & {4{dt_live}};
+  wire [7:0] dt_start_req = start_req & {8{dt_live}};
+  wire [7:0] dt_deq_valid = deq_valid & {8{dt_live}};
 
   // push-out build
-  wire [3:0] po_desc_ready;
-  wire [3:0] po_verdict_valid;
-  wire [11:0] po_verdict_code;
-  wire [11:0] po_verdict_port;
-  wire [11:0] po_verdict_class;
-  wire [3:0] po_adm_valid;
-  wire [23:0] po_adm_queue;
-  wire [27:0] po_adm_cells;
-  wire [55:0] po_adm_length;
-  wire [3:0] po_claim_valid;
-  wire [11:0] po_claim_port;
-  wire [4*8*7-1:0] po_claim_take;
-  wire [3:0] po_surplus_valid;
-  wire [23:0] po_surplus_queue;
-  wire [27:0] po_surplus_cells;
-  wire [63:0] po_claim_pending;
-  wire [NW-1:0] po_free_count;
-  wire [3:0] po_stat_valid;
-  wire [23:0] po_stat_queue;
-  wire [11:0] po_stat_code;
-  wire [7:0] po_start_grant;
-  wire [7:0] po_start_valid;
-  wire [47:0] po_start_queue;
-  wire [55:0] po_start_cells;
-  wire [64*NW-1:0] po_queue_len;
-  wire [64*NW-1:0] po_queue_elig;
-  wire [8*NW-1:0] po_port_len;
-  wire [NW-1:0] po_resv_unused;
-  wire [63:0] po_nonempty;
-  events_t po_in;
-  assign po_in = threshold_mode ? idle : live;
+  wire [3:0] desc_ready;
+  wire [3:0] verdict_valid;
+  wire [11:0] verdict_code;
+  wire [11:0] verdict_port;
+  wire [11:0] verdict_class;
+  wire [3:0] adm_valid;
+  wire [23:0] adm_queue;
+  wire [27:0] adm_cells;
+  wire [55:0] adm_length;
+  wire [3:0] claim_valid;
+  wire [11:0] claim_port;
+  wire [4*8*5-1:0] claim_named;
+  wire [4*8*7-1:0] claim_beyond;
+  wire [4*8*CW-1:0] claim_first;
+  wire [4*8*16-1:0] claim_seq;
+  wire [NW-1:0] free_count;
+  wire [3:0] stat_valid;
+  wire [23:0] stat_queue;
+  wire [11:0] stat_code;
+  wire [7:0] start_grant;
+  wire [7:0] start_empty;
+  wire [63:0] queue_nonempty;
+
+  wire [64*NW-1:0] queue_len;
+  wire [64*NW-1:0] queue_elig;
+  wire [8*NW-1:0] port_len;
+  wire [64*16*7-1:0] window_cells;
+  wire [64*16*CW-1:0] window_first;
+  wire [64*5-1:0] window_count;
+  wire [63:0] beyond_open;
+  wire [64*16-1:0] commit_seq;
+  wire [7:0] occ_start_valid;
+  wire [47:0] occ_start_queue;
+  wire [55:0] occ_start_cells;
+  wire [7:0] occ_start_window;
+  wire [NW-1:0] resv_total;
+  wire [64*NW-1:0] resv_own;
+  wire [NW-1:0] dec_free;
+  wire [64*NW-1:0] dec_queue_len;
+  wire [64*NW-1:0] dec_queue_elig;
+  wire [8*NW-1:0] dec_port_len;
+  wire [64*5-1:0] dec_window_pops;
+  wire [63:0] dec_region_open;
+  wire [64*7-1:0] dec_region_cells;
+  wire [3:0] dec_claim_valid;
+  wire [11:0] dec_claim_port;
+  wire [4*8*8-1:0] dec_claim_taken;
 
   sbm_admit #(
-      .NUM_CELLS(NUM_CELLS),
-      .PUSHOUT  (1)
+      .NUM_CELLS   (NUM_CELLS),
+      .PUSHOUT     (1),
+      .READ_LATENCY(READ_LATENCY)
   ) u_admit (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .init_done             (init_done),
-      .s_desc_valid          (po_in.desc_valid),
-      .s_desc_ready          (po_desc_ready),
+      .s_desc_valid          (desc_valid),
+      .s_desc_ready          (desc_ready),
       .s_desc_port           (desc_port),
       .s_desc_class          (desc_class),
       .s_desc_length         (desc_length),
-      .m_verdict_valid       (po_verdict_valid),
-      .m_verdict_code        (po_verdict_code),
-      .m_verdict_victim_port (po_verdict_port),
-      .m_verdict_victim_class(po_verdict_class),
-      .occ_queue_len         (po_queue_len),
-      .occ_queue_elig        (po_queue_elig),
-      .occ_port_len          (po_port_len),
-      .occ_resv_unused       (po_resv_unused),
-      .occ_start_valid       (po_start_valid),
-      .occ_start_queue       (po_start_queue),
-      .occ_start_cells       (po_start_cells),
+      .m_verdict_valid       (verdict_valid),
+      .m_verdict_code        (verdict_code),
+      .m_verdict_victim_port (verdict_port),
+      .m_verdict_victim_class(verdict_class),
+      .occ_queue_len         (queue_len),
+      .occ_queue_elig        (queue_elig),
+      .occ_port_len          (port_len),
+      .occ_window_cells      (window_cells),
+      .occ_window_first      (window_first),
+      .occ_window_count      (window_count),
+      .occ_beyond_open       (beyond_open),
+      .occ_commit_seq        (commit_seq),
+      .occ_start_valid       (occ_start_valid),
+      .occ_start_queue       (occ_start_queue),
+      .occ_start_cells       (occ_start_cells),
+      .occ_start_window      (occ_start_window),
+      .occ_resv_total        (resv_total),
+      .occ_resv_own          (resv_own),
       .csr_resv              (csr_resv),
       .csr_alpha             (csr_alpha),
-      .po_report_valid       (po_in.report_valid),
-      .po_report_queue       (report_queue),
-      .po_report_cells       (report_cells),
-      .fc_credit_dequeue     (po_in.credit_dequeue),
-      .fc_credit_evict       (po_in.credit_evict),
+      .m_deq_valid           (deq_valid),
+      .m_deq_ready           (deq_ready),
+      .m_deq_empty           (deq_empty),
+      .po_report_valid       (report_valid),
+      .po_report_beyond      (report_beyond),
+      .po_report_surplus     (report_surplus),
       .tree_afull            (tree_afull),
-      .adm_valid             (po_adm_valid),
-      .adm_queue             (po_adm_queue),
-      .adm_cells             (po_adm_cells),
-      .adm_length            (po_adm_length),
-      .adm_claim_valid       (po_claim_valid),
-      .adm_claim_port        (po_claim_port),
-      .adm_claim_take        (po_claim_take),
-      .adm_surplus_valid     (po_surplus_valid),
-      .adm_surplus_queue     (po_surplus_queue),
-      .adm_surplus_cells     (po_surplus_cells),
-      .adm_claim_pending     (po_claim_pending),
-      .adm_free_count        (po_free_count),
-      .adm_stat_valid        (po_stat_valid),
-      .adm_stat_queue        (po_stat_queue),
-      .adm_stat_code         (po_stat_code)
+      .po_claim_afull        (claim_afull),
+      .dec_free              (dec_free),
+      .dec_queue_len         (dec_queue_len),
+      .dec_queue_elig        (dec_queue_elig),
+      .dec_port_len          (dec_port_len),
+      .dec_window_pops       (dec_window_pops),
+      .dec_region_open       (dec_region_open),
+      .dec_region_cells      (dec_region_cells),
+      .dec_claim_valid       (dec_claim_valid),
+      .dec_claim_port        (dec_claim_port),
+      .dec_claim_taken       (dec_claim_taken),
+      .adm_valid             (adm_valid),
+      .adm_queue             (adm_queue),
+      .adm_cells             (adm_cells),
+      .adm_length            (adm_length),
+      .adm_claim_valid       (claim_valid),
+      .adm_claim_port        (claim_port),
+      .adm_claim_named       (claim_named),
+      .adm_claim_beyond      (claim_beyond),
+      .adm_claim_first       (claim_first),
+      .adm_claim_seq         (claim_seq),
+      .adm_free_count        (free_count),
+      .adm_stat_valid        (stat_valid),
+      .adm_stat_queue        (stat_queue),
+      .adm_stat_code         (stat_code)
   );
 
   sbm_occupancy #(
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS(NUM_CELLS),
+      .PUSHOUT  (1)
   ) u_occupancy (
       .clk              (clk),
       .rst_n            (rst_n),
-      .adm_valid        (po_adm_valid),
-      .adm_queue        (po_adm_queue),
-      .adm_cells        (po_adm_cells),
-      .adm_claim_valid  (po_claim_valid),
-      .adm_claim_port   (po_claim_port),
-      .adm_claim_take   (po_claim_take),
-      .adm_surplus_valid(po_surplus_valid),
-      .adm_surplus_queue(po_surplus_queue),
-      .adm_surplus_cells(po_surplus_cells),
-      .lm_commit_valid  (po_in.commit_valid),
-      .lm_commit_queue  (commit_queue),
-      .lm_commit_cells  (commit_cells),
-      .lm_head_valid    (po_in.head_valid),
+      .dec_queue_len    (dec_queue_len),
+      .dec_queue_elig   (dec_queue_elig),
+      .dec_port_len     (dec_port_len),
+      .dec_window_pops  (dec_window_pops),
+      .dec_region_open  (dec_region_open),
+      .dec_region_cells (dec_region_cells),
+      .tr_append_valid  (append_valid),
+      .tr_append_last   (append_last),
+      .tr_append_queue  (append_queue),
+      .tr_append_length (append_length),
+      .tr_append_cell0  (append_cell0),
+      .po_report_valid  (report_valid),
+      .po_report_queue  (report_queue),
+      .po_report_beyond (report_beyond),
+      .po_report_covered(report_covered),
+      .po_report_surplus(report_surplus),
+      .lm_head_valid    (head_valid),
       .lm_head_cells    (head_cells),
-      .dq_start_req     (po_in.start_req),
+      .dq_start_req     (start_req),
       .dq_start_class   (start_class),
-      .occ_start_grant  (po_start_grant),
-      .occ_start_valid  (po_start_valid),
-      .occ_start_queue  (po_start_queue),
-      .occ_start_cells  (po_start_cells),
+      .occ_start_grant  (start_grant),
+      .occ_start_empty  (start_empty),
+      .occ_start_valid  (occ_start_valid),
+      .occ_start_queue  (occ_start_queue),
+      .occ_start_cells  (occ_start_cells),
+      .occ_start_window (occ_start_window),
       .csr_resv         (csr_resv),
-      .occ_queue_len    (po_queue_len),
-      .occ_queue_elig   (po_queue_elig),
-      .occ_port_len     (po_port_len),
-      .occ_resv_unused  (po_resv_unused),
-      .m_queue_nonempty (po_nonempty)
+      .occ_queue_len    (queue_len),
+      .occ_queue_elig   (queue_elig),
+      .occ_port_len     (port_len),
+      .occ_window_cells (window_cells),
+      .occ_window_first (window_first),
+      .occ_window_count (window_count),
+      .occ_beyond_open  (beyond_open),
+      .occ_commit_seq   (commit_seq),
+      .occ_resv_total   (resv_total),
+      .occ_resv_own     (resv_own),
+      .m_queue_nonempty (queue_nonempty)
   );
 
-  // threshold build
+  // threshold build, driven by the same stimulus
   wire [3:0] dt_desc_ready;
   wire [3:0] dt_verdict_valid;
   wire [11:0] dt_verdict_code;
@@ -189,35 +228,51 @@ module tb_admit;
   wire [55:0] dt_adm_length;
   wire [3:0] dt_claim_valid;
   wire [11:0] dt_claim_port;
-  wire [4*8*7-1:0] dt_claim_take;
-  wire [3:0] dt_surplus_valid;
-  wire [23:0] dt_surplus_queue;
-  wire [27:0] dt_surplus_cells;
-  wire [63:0] dt_claim_pending;
+  wire [4*8*5-1:0] dt_claim_named;
+  wire [4*8*7-1:0] dt_claim_beyond;
+  wire [4*8*CW-1:0] dt_claim_first;
+  wire [4*8*16-1:0] dt_claim_seq;
   wire [NW-1:0] dt_free_count;
   wire [3:0] dt_stat_valid;
   wire [23:0] dt_stat_queue;
   wire [11:0] dt_stat_code;
   wire [7:0] dt_start_grant;
-  wire [7:0] dt_start_valid;
-  wire [47:0] dt_start_queue;
-  wire [55:0] dt_start_cells;
+  wire [7:0] dt_start_empty;
+  wire [63:0] dt_queue_nonempty;
   wire [64*NW-1:0] dt_queue_len;
   wire [64*NW-1:0] dt_queue_elig;
   wire [8*NW-1:0] dt_port_len;
-  wire [NW-1:0] dt_resv_unused;
-  wire [63:0] dt_nonempty;
-  events_t dt_in;
-  assign dt_in = threshold_mode ? live : idle;
+  wire [64*16*7-1:0] dt_window_cells;
+  wire [64*16*CW-1:0] dt_window_first;
+  wire [64*5-1:0] dt_window_count;
+  wire [63:0] dt_beyond_open;
+  wire [64*16-1:0] dt_commit_seq;
+  wire [7:0] dt_occ_start_valid;
+  wire [47:0] dt_occ_start_queue;
+  wire [55:0] dt_occ_start_cells;
+  wire [7:0] dt_occ_start_window;
+  wire [NW-1:0] dt_resv_total;
+  wire [64*NW-1:0] dt_resv_own;
+  wire [NW-1:0] dt_dec_free;
+  wire [64*NW-1:0] dt_dec_queue_len;
+  wire [64*NW-1:0] dt_dec_queue_elig;
+  wire [8*NW-1:0] dt_dec_port_len;
+  wire [64*5-1:0] dt_dec_window_pops;
+  wire [63:0] dt_dec_region_open;
+  wire [64*7-1:0] dt_dec_region_cells;
+  wire [3:0] dt_dec_claim_valid;
+  wire [11:0] dt_dec_claim_port;
+  wire [4*8*8-1:0] dt_dec_claim_taken;
 
   sbm_admit #(
-      .NUM_CELLS(NUM_CELLS),
-      .PUSHOUT  (0)
-  ) u_admit_dt (
+      .NUM_CELLS   (NUM_CELLS),
+      .PUSHOUT     (0),
+      .READ_LATENCY(READ_LATENCY)
+  ) u_dt_admit (
       .clk                   (clk),
       .rst_n                 (rst_n),
       .init_done             (init_done),
-      .s_desc_valid          (dt_in.desc_valid),
+      .s_desc_valid          (desc_valid),
       .s_desc_ready          (dt_desc_ready),
       .s_desc_port           (desc_port),
       .s_desc_class          (desc_class),
@@ -229,29 +284,47 @@ module tb_admit;
       .occ_queue_len         (dt_queue_len),
       .occ_queue_elig        (dt_queue_elig),
       .occ_port_len          (dt_port_len),
-      .occ_resv_unused       (dt_resv_unused),
-      .occ_start_valid       (dt_start_valid),
-      .occ_start_queue       (dt_start_queue),
-      .occ_start_cells       (dt_start_cells),
+      .occ_window_cells      (dt_window_cells),
+      .occ_window_first      (dt_window_first),
+      .occ_window_count      (dt_window_count),
+      .occ_beyond_open       (dt_beyond_open),
+      .occ_commit_seq        (dt_commit_seq),
+      .occ_start_valid       (dt_occ_start_valid),
+      .occ_start_queue       (dt_occ_start_queue),
+      .occ_start_cells       (dt_occ_start_cells),
+      .occ_start_window      (dt_occ_start_window),
+      .occ_resv_total        (dt_resv_total),
+      .occ_resv_own          (dt_resv_own),
       .csr_resv              (csr_resv),
       .csr_alpha             (csr_alpha),
-      .po_report_valid       (dt_in.report_valid),
-      .po_report_queue       (report_queue),
-      .po_report_cells       (report_cells),
-      .fc_credit_dequeue     (dt_in.credit_dequeue),
-      .fc_credit_evict       (dt_in.credit_evict),
+      .m_deq_valid           (dt_deq_valid),
+      .m_deq_ready           (deq_ready),
+      .m_deq_empty           (deq_empty),
+      .po_report_valid       (4'd0),
+      .po_report_beyond      (4'd0),
+      .po_report_surplus     (28'd0),
       .tree_afull            (tree_afull),
+      .po_claim_afull        (1'b0),
+      .dec_free              (dt_dec_free),
+      .dec_queue_len         (dt_dec_queue_len),
+      .dec_queue_elig        (dt_dec_queue_elig),
+      .dec_port_len          (dt_dec_port_len),
+      .dec_window_pops       (dt_dec_window_pops),
+      .dec_region_open       (dt_dec_region_open),
+      .dec_region_cells      (dt_dec_region_cells),
+      .dec_claim_valid       (dt_dec_claim_valid),
+      .dec_claim_port        (dt_dec_claim_port),
+      .dec_claim_taken       (dt_dec_claim_taken),
       .adm_valid             (dt_adm_valid),
       .adm_queue             (dt_adm_queue),
       .adm_cells             (dt_adm_cells),
       .adm_length            (dt_adm_length),
       .adm_claim_valid       (dt_claim_valid),
       .adm_claim_port        (dt_claim_port),
-      .adm_claim_take        (dt_claim_take),
-      .adm_surplus_valid     (dt_surplus_valid),
-      .adm_surplus_queue     (dt_surplus_queue),
-      .adm_surplus_cells     (dt_surplus_cells),
-      .adm_claim_pending     (dt_claim_pending),
+      .adm_claim_named       (dt_claim_named),
+      .adm_claim_beyond      (dt_claim_beyond),
+      .adm_claim_first       (dt_claim_first),
+      .adm_claim_seq         (dt_claim_seq),
       .adm_free_count        (dt_free_count),
       .adm_stat_valid        (dt_stat_valid),
       .adm_stat_queue        (dt_stat_queue),
@@ -259,47 +332,77 @@ module tb_admit;
   );
 
   sbm_occupancy #(
-      .NUM_CELLS(NUM_CELLS)
-  ) u_occupancy_dt (
+      .NUM_CELLS(NUM_CELLS),
+      .PUSHOUT  (0)
+  ) u_dt_occupancy (
       .clk              (clk),
       .rst_n            (rst_n),
-      .adm_valid        (dt_adm_valid),
-      .adm_queue        (dt_adm_queue),
-      .adm_cells        (dt_adm_cells),
-      .adm_claim_valid  (dt_claim_valid),
-      .adm_claim_port   (dt_claim_port),
-      .adm_claim_take   (dt_claim_take),
-      .adm_surplus_valid(dt_surplus_valid),
-      .adm_surplus_queue(dt_surplus_queue),
-      .adm_surplus_cells(dt_surplus_cells),
-      .lm_commit_valid  (dt_in.commit_valid),
-      .lm_commit_queue  (commit_queue),
-      .lm_commit_cells  (commit_cells),
-      .lm_head_valid    (dt_in.head_valid),
+      .dec_queue_len    (dt_dec_queue_len),
+      .dec_queue_elig   (dt_dec_queue_elig),
+      .dec_port_len     (dt_dec_port_len),
+      .dec_window_pops  (dt_dec_window_pops),
+      .dec_region_open  (dt_dec_region_open),
+      .dec_region_cells (dt_dec_region_cells),
+      .tr_append_valid  (dt_append_valid),
+      .tr_append_last   (append_last),
+      .tr_append_queue  (append_queue),
+      .tr_append_length (append_length),
+      .tr_append_cell0  (append_cell0),
+      .po_report_valid  (4'd0),
+      .po_report_queue  (24'd0),
+      .po_report_beyond (4'd0),
+      .po_report_covered(28'd0),
+      .po_report_surplus(28'd0),
+      .lm_head_valid    (head_valid),
       .lm_head_cells    (head_cells),
-      .dq_start_req     (dt_in.start_req),
+      .dq_start_req     (dt_start_req),
       .dq_start_class   (start_class),
       .occ_start_grant  (dt_start_grant),
-      .occ_start_valid  (dt_start_valid),
-      .occ_start_queue  (dt_start_queue),
-      .occ_start_cells  (dt_start_cells),
+      .occ_start_empty  (dt_start_empty),
+      .occ_start_valid  (dt_occ_start_valid),
+      .occ_start_queue  (dt_occ_start_queue),
+      .occ_start_cells  (dt_occ_start_cells),
+      .occ_start_window (dt_occ_start_window),
       .csr_resv         (csr_resv),
       .occ_queue_len    (dt_queue_len),
       .occ_queue_elig   (dt_queue_elig),
       .occ_port_len     (dt_port_len),
-      .occ_resv_unused  (dt_resv_unused),
-      .m_queue_nonempty (dt_nonempty)
+      .occ_window_cells (dt_window_cells),
+      .occ_window_first (dt_window_first),
+      .occ_window_count (dt_window_count),
+      .occ_beyond_open  (dt_beyond_open),
+      .occ_commit_seq   (dt_commit_seq),
+      .occ_resv_total   (dt_resv_total),
+      .occ_resv_own     (dt_resv_own),
+      .m_queue_nonempty (dt_queue_nonempty)
   );
 
-  // results
-  int passed = 0;
-  int failed = 0;
+  // cycle k is the clock period that ends at the k-th rising edge
+  int cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
 
-  task automatic check(input bit condition, input string what);
-    if (condition) passed++;
-    else begin
+  function automatic int now();
+    return cycle + 1;
+  endfunction
+
+  task automatic go(input int target);
+    if (now() > target) $fatal(1, "cycle %0d already passed (now %0d)", target, now());
+    while (now() < target) @(negedge clk);
+  endtask
+
+  // results
+  int failed = 0;
+  int checks = 0;
+
+  task automatic check(input bit ok, input string what);
+    checks++;
+    if (!ok) begin
       failed++;
-      $error("FAIL %s", what);
+      $error("FAIL cycle %0d: %s", now(), what);
+      if (failed >= 40) begin
+        $display("%0d passed, %0d failed", checks - failed, failed);
+        $fatal(1, "stopped after %0d failed checks", failed);
+      end
     end
   endtask
 
@@ -307,557 +410,951 @@ module tb_admit;
     check(seen == expected, $sformatf("%s: saw %0d, expected %0d", what, seen, expected));
   endtask
 
-  // victim fields outside a push-out, on every cycle and in both builds
-  always @(negedge clk) begin
+  // verdicts, claim records and start answers, by the cycle they were seen
+  int ring_code[RING][4];
+  int ring_port[RING][4];
+  int ring_class[RING][4];
+  int ring_claim[RING][4];
+  int ring_named[RING][4][8];
+  int ring_beyond[RING][4][8];
+  int ring_first[RING][4][8];
+  int ring_seq[RING][4][8];
+  int ring_dt_code[RING][4];
+  int ring_start[RING][8];
+
+  always @(posedge clk) begin
+    automatic int slot = (cycle + 1) % RING;
     for (int i = 0; i < 4; i++) begin
-      if (po_verdict_code[i*3+:3] != PUSHOUT)
-        check(po_verdict_port[i*3+:3] == 0 && po_verdict_class[i*3+:3] == 0, $sformatf(
-              "victim fields zero with code %0d on pipe %0d", po_verdict_code[i*3+:3], i));
-      if (dt_verdict_code[i*3+:3] != PUSHOUT)
-        check(dt_verdict_port[i*3+:3] == 0 && dt_verdict_class[i*3+:3] == 0, $sformatf(
-              "threshold build victim fields zero with code %0d on pipe %0d",
-              dt_verdict_code[i*3+:3],
-              i
-              ));
+      ring_code[slot][i] = verdict_valid[i] ? int'(verdict_code[i*3+:3]) : NONE;
+      ring_port[slot][i] = int'(verdict_port[i*3+:3]);
+      ring_class[slot][i] = int'(verdict_class[i*3+:3]);
+      ring_dt_code[slot][i] = dt_verdict_valid[i] ? int'(dt_verdict_code[i*3+:3]) : NONE;
+      ring_claim[slot][i] = claim_valid[i] ? int'(claim_port[i*3+:3]) : NONE;
+      for (int c = 0; c < 8; c++) begin
+        ring_named[slot][i][c] = int'(claim_named[(i*8+c)*5+:5]);
+        ring_beyond[slot][i][c] = int'(claim_beyond[(i*8+c)*7+:7]);
+        ring_first[slot][i][c] = int'(claim_first[(i*8+c)*CW+:CW]);
+        ring_seq[slot][i][c] = int'(claim_seq[(i*8+c)*16+:16]);
+      end
+    end
+    for (int p = 0; p < 8; p++)
+    ring_start[slot][p] = start_grant[p] ? 1 : (start_empty[p] ? 0 : NONE);
+  end
+
+  // victim fields are zero outside push-out verdicts, reset included
+  bit reset_seen = 1'b0;
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
+  always @(negedge clk) begin
+    if (reset_seen) begin
+      for (int i = 0; i < 4; i++) begin
+        if (!(rst_n && verdict_valid[i] && verdict_code[i*3+:3] == 3'(PUSHOUT)))
+          check(verdict_port[i*3+:3] === 3'd0 && verdict_class[i*3+:3] === 3'd0, $sformatf(
+                "victim fields zero without a push-out, pipe %0d", i));
+        if (!(rst_n && dt_verdict_valid[i] && dt_verdict_code[i*3+:3] == 3'(PUSHOUT)))
+          check(dt_verdict_port[i*3+:3] === 3'd0 && dt_verdict_class[i*3+:3] === 3'd0, $sformatf(
+                "threshold build victim fields zero without a push-out, pipe %0d", i));
+      end
     end
   end
 
-  // observed state of the active build
-  function automatic int free_count();
-    return threshold_mode ? int'(dt_free_count) : int'(po_free_count);
+  // the threshold build keeps no windows
+  always @(negedge clk) begin
+    if (reset_seen && rst_n)
+      check(dt_window_count === '0 && dt_beyond_open === '0 && dt_commit_seq === '0,
+            "threshold build window outputs zero");
+  end
+
+  task automatic expect_verdict(input int t, input int pipe, input int code, input int port,
+                                input int class_index);
+    automatic int slot = (t + `SBM_VERDICT_LATENCY) % RING;
+    go(t + `SBM_VERDICT_LATENCY + 1);
+    expect_int(ring_code[slot][pipe], code, $sformatf("verdict code, arrival of %0d pipe %0d", t, pipe));
+    expect_int(ring_port[slot][pipe], port, $sformatf("victim port, arrival of %0d pipe %0d", t, pipe));
+    expect_int(ring_class[slot][pipe], class_index, $sformatf("victim class, arrival of %0d pipe %0d", t,
+                                                             pipe));
+  endtask
+
+  task automatic expect_dt_verdict(input int t, input int pipe, input int code);
+    go(t + `SBM_VERDICT_LATENCY + 1);
+    expect_int(ring_dt_code[(t+`SBM_VERDICT_LATENCY)%RING][pipe], code, $sformatf(
+               "threshold build verdict, arrival of %0d pipe %0d", t, pipe));
+  endtask
+
+  task automatic expect_claim(input int t, input int pipe, input int port, input int class_index,
+                              input int named, input int beyond, input int first, input int seq);
+    automatic int slot = (t + `SBM_VERDICT_LATENCY) % RING;
+    go(t + `SBM_VERDICT_LATENCY + 1);
+    expect_int(ring_claim[slot][pipe], port, $sformatf("claim port, arrival of %0d pipe %0d", t, pipe));
+    expect_int(ring_named[slot][pipe][class_index], named, $sformatf("claim named count class %0d",
+                                                                     class_index));
+    expect_int(ring_beyond[slot][pipe][class_index], beyond, $sformatf("claim beyond cells class %0d",
+                                                                       class_index));
+    if (named > 0)
+      expect_int(ring_first[slot][pipe][class_index], first, $sformatf(
+                 "claim first cell class %0d", class_index));
+    expect_int(ring_seq[slot][pipe][class_index], seq, $sformatf("claim sequence class %0d",
+                                                                 class_index));
+  endtask
+
+  // observed state
+  function automatic int free_cells();
+    return int'(free_count);
   endfunction
 
-  function automatic int queue_len(input int queue);
-    return threshold_mode ? int'(dt_queue_len[queue*NW+:NW]) : int'(po_queue_len[queue*NW+:NW]);
+  function automatic int qlen(input int queue);
+    return int'(queue_len[queue*NW+:NW]);
   endfunction
 
-  function automatic int queue_elig(input int queue);
-    return threshold_mode ? int'(dt_queue_elig[queue*NW+:NW]) : int'(po_queue_elig[queue*NW+:NW]);
+  function automatic int qelig(input int queue);
+    return int'(queue_elig[queue*NW+:NW]);
   endfunction
 
-  function automatic int port_len(input int port);
-    return threshold_mode ? int'(dt_port_len[port*NW+:NW]) : int'(po_port_len[port*NW+:NW]);
+  function automatic int plen(input int port);
+    return int'(port_len[port*NW+:NW]);
   endfunction
 
-  function automatic int claim(input int queue);
-    return int'(u_admit.claim_reg[queue*NW+:NW]);
+  function automatic int wcount(input int queue);
+    return int'(window_count[queue*5+:5]);
   endfunction
 
-  // staged arrivals and decision-cycle events
-  logic [3:0] stage_valid;
-  int stage_port[4];
-  int stage_class[4];
-  int stage_length[4];
-  logic [7:0] stage_start_req;
-  int stage_start_class[8];
-  logic [3:0] stage_report;
-  int stage_report_queue[4];
-  int stage_report_cells[4];
+  function automatic int beyond_cells(input int queue);
+    case (queue)
+      8: return int'(u_occupancy.g_windows.g_queue[8].beyond_reg);
+      default: return -1;
+    endcase
+  endfunction
 
-  // seen at the decision and verdict
-  int seen_code[4];
-  int seen_port[4];
-  int seen_class[4];
-  logic [3:0] seen_admit;
-  logic [3:0] seen_claim;
-  int seen_claim_port[4];
-  int seen_stat_code[4];
-  int seen_take[4][8];
-  logic [3:0] seen_surplus;
-  int seen_surplus_cells[4];
-  logic [7:0] seen_grant;
+  function automatic int below_cells(input int queue);
+    case (queue)
+      8: return int'(u_occupancy.g_windows.g_queue[8].below_reg);
+      default: return -1;
+    endcase
+  endfunction
 
-  task automatic clear_stage();
-    stage_valid = '0;
-    stage_start_req = '0;
-    stage_report = '0;
-    for (int i = 0; i < 8; i++) stage_start_class[i] = 0;
-    for (int i = 0; i < 4; i++) begin
-      stage_port[i] = 0;
-      stage_class[i] = 0;
-      stage_length[i] = 0;
-      stage_report_queue[i] = 0;
-      stage_report_cells[i] = 0;
+  // link memory heads, kept by the testbench from the commits it drives
+  int head_first[64][$];
+  int head_size[64][$];
+  int next_cell = 0;
+
+  task automatic refresh_heads();
+    for (int q = 0; q < 64; q++) begin
+      head_valid[q] = head_size[q].size() > 0;
+      head_cells[q*7+:7] = head_size[q].size() > 0 ? 7'(head_size[q][0]) : 7'd0;
     end
   endtask
 
-  task automatic stage(input int pipe, input int port, input int class_index, input int length);
-    stage_valid[pipe]  = 1'b1;
-    stage_port[pipe]   = port;
-    stage_class[pipe]  = class_index;
-    stage_length[pipe] = length;
-  endtask
-
-  task automatic apply_decision_events();
-    start_req = stage_start_req;
-    for (int i = 0; i < 8; i++) start_class[i*3+:3] = 3'(stage_start_class[i]);
-    report_valid = stage_report;
-    for (int i = 0; i < 4; i++) begin
-      report_queue[i*6+:6] = 6'(stage_report_queue[i]);
-      report_cells[i*7+:7] = 7'(stage_report_cells[i]);
-    end
-  endtask
-
-  task automatic clear_decision_events();
-    start_req = '0;
-    report_valid = '0;
-  endtask
-
-  // run the staged arrivals through handshake, decision and verdict
-  task automatic arrive();
-    @(negedge clk);
-    desc_valid = stage_valid;
-    for (int i = 0; i < 4; i++) begin
-      desc_port[i*3+:3] = 3'(stage_port[i]);
-      desc_class[i*3+:3] = 3'(stage_class[i]);
-      desc_length[i*14+:14] = 14'(stage_length[i]);
-    end
-    check((threshold_mode ? dt_desc_ready : po_desc_ready) == 4'hF, "descriptor ready");
-    @(posedge clk);
-    @(negedge clk);
-    desc_valid = '0;
-    apply_decision_events();
-    #1;
-    seen_admit   = threshold_mode ? dt_adm_valid : po_adm_valid;
-    seen_claim   = threshold_mode ? dt_claim_valid : po_claim_valid;
-    seen_surplus = po_surplus_valid;
-    seen_grant   = threshold_mode ? dt_start_grant : po_start_grant;
-    check((threshold_mode ? dt_stat_valid : po_stat_valid) == stage_valid, "statistics valid");
-    for (int i = 0; i < 4; i++)
-      seen_stat_code[i] = threshold_mode ? dt_stat_code[i*3+:3] : po_stat_code[i*3+:3];
-    for (int i = 0; i < 4; i++) begin
-      seen_claim_port[i] = po_claim_port[i*3+:3];
-      seen_surplus_cells[i] = po_surplus_cells[i*7+:7];
-      for (int c = 0; c < 8; c++) seen_take[i][c] = po_claim_take[(i*8+c)*7+:7];
-    end
-    @(posedge clk);
-    @(negedge clk);
-    clear_decision_events();
-    for (int i = 0; i < 4; i++) begin
-      check((threshold_mode ? dt_verdict_valid[i] : po_verdict_valid[i]) == stage_valid[i],
-            $sformatf("verdict valid on pipe %0d", i));
-      seen_code[i]  = threshold_mode ? dt_verdict_code[i*3+:3] : po_verdict_code[i*3+:3];
-      seen_port[i]  = threshold_mode ? dt_verdict_port[i*3+:3] : po_verdict_port[i*3+:3];
-      seen_class[i] = threshold_mode ? dt_verdict_class[i*3+:3] : po_verdict_class[i*3+:3];
-      if (stage_valid[i]) begin
-        expect_int(seen_stat_code[i], seen_code[i], $sformatf("statistics code on pipe %0d", i));
-        check(seen_admit[i] == (seen_code[i] <= PUSHOUT), $sformatf("admission on pipe %0d", i));
-        check(seen_claim[i] == (seen_code[i] == PUSHOUT), $sformatf("claim on pipe %0d", i));
-        if (seen_claim[i])
-          expect_int(seen_claim_port[i], seen_port[i], $sformatf("claim port on pipe %0d", i));
-      end
-    end
-    @(negedge clk);
-    clear_stage();
-  endtask
-
-  // one arrival on pipe 0 with its expected verdict
-  task automatic single(input int port, input int class_index, input int length, input int code,
-                        input string what);
-    clear_stage();
-    stage(0, port, class_index, length);
-    arrive();
-    expect_int(seen_code[0], code, {what, " verdict"});
-  endtask
-
-  // admit and commit a packet of the given cells
-  task automatic fill(input int port, input int class_index, input int cells);
-    single(port, class_index, cells * 128, ADMIT, $sformatf("fill %0d/%0d", port, class_index));
-    @(negedge clk);
-    commit_valid = 4'b0001;
-    commit_queue[5:0] = 6'(port * 8 + class_index);
-    commit_cells[6:0] = 7'(cells);
-    @(negedge clk);
-    commit_valid = '0;
-  endtask
-
-  // fill one queue with whole packets
-  task automatic fill_queue(input int port, input int class_index, input int cells);
-    int rest = cells;
-    while (rest > 0) begin
-      fill(port, class_index, rest > 72 ? 72 : rest);
-      rest -= 72;
-    end
-  endtask
-
-  task automatic settle();
-    repeat (6) @(negedge clk);
-  endtask
-
-  task automatic reset_block(input bit threshold);
+  // stimulus helpers; each drives one cycle from the falling edge before it
+  task automatic reset_all();
     @(negedge clk);
     rst_n = 1'b0;
     init_done = 1'b0;
-    threshold_mode = threshold;
+    desc_valid = '0;
+    append_valid = '0;
+    report_valid = '0;
+    start_req = '0;
+    deq_valid = '0;
+    deq_ready = '0;
+    deq_empty = '0;
     csr_resv = '0;
     csr_alpha = '0;
-    head_valid = '0;
-    head_cells = '0;
-    clear_stage();
-    clear_decision_events();
+    tree_afull = 1'b0;
+    claim_afull = 1'b0;
+    for (int q = 0; q < 64; q++) begin
+      head_first[q].delete();
+      head_size[q].delete();
+    end
+    refresh_heads();
     repeat (3) @(negedge clk);
-    check(po_desc_ready == 4'h0 && dt_desc_ready == 4'h0, "ready low in reset");
     rst_n = 1'b1;
-    repeat (2) @(negedge clk);
-    check(po_desc_ready == 4'h0, "ready low before initialization ends");
     init_done = 1'b1;
     repeat (2) @(negedge clk);
   endtask
 
-  task automatic expect_take(input int pipe, input int takes[8], input string what);
-    for (int c = 0; c < 8; c++)
-      expect_int(seen_take[pipe][c], takes[c], $sformatf("%s take class %0d", what, c));
+  typedef struct {
+    int valid;
+    int port;
+    int class_index;
+    int length;
+  } arrival_t;
+
+  arrival_t arrivals[4];
+
+  task automatic clear_arrivals();
+    for (int i = 0; i < 4; i++) arrivals[i] = '{0, 0, 0, 0};
   endtask
 
-  // tests
-  task automatic test_plain();
-    reset_block(0);
-    expect_int(free_count(), NUM_CELLS, "free count after reset");
-    single(2, 3, 1000, ADMIT, "plain admit");
-    check(seen_admit == 4'b0001 && seen_claim == 4'b0000, "plain admit outputs");
-    expect_int(free_count(), NUM_CELLS - 8, "free count after plain admit");
-    expect_int(queue_len(19), 8, "queue length after plain admit");
-    expect_int(port_len(2), 8, "port length after plain admit");
-    expect_int(queue_elig(19), 0, "uncommitted cells not eligible");
-    expect_int(seen_port[0] + seen_class[0], 0, "victim fields of an admit");
-
-    // an uncommitted packet never starts
-    head_valid[19] = 1'b1;
-    head_cells[19*7+:7] = 7'd8;
-    settle();
-    check(!po_nonempty[19], "uncommitted head not flagged");
-    clear_stage();
-    stage_start_req[2]   = 1'b1;
-    stage_start_class[2] = 3;
-    arrive();
-    check(seen_grant == 8'h00, "uncommitted head not started");
-
-    // committed, it starts and leaves the counts
-    @(negedge clk);
-    commit_valid = 4'b0100;
-    commit_queue[2*6+:6] = 6'd19;
-    commit_cells[2*7+:7] = 7'd8;
-    @(negedge clk);
-    commit_valid = '0;
-    expect_int(queue_elig(19), 8, "commit makes cells eligible");
-    settle();
-    check(po_nonempty[19], "committed head flagged");
-    clear_stage();
-    stage_start_req[2]   = 1'b1;
-    stage_start_class[2] = 3;
-    arrive();
-    check(seen_grant == 8'h04, "committed head started");
-    expect_int(queue_len(19), 0, "start empties the queue");
-    expect_int(port_len(2), 0, "start empties the port");
-    head_valid[19] = 1'b0;
+  task automatic stage(input int pipe, input int port, input int class_index, input int cells);
+    arrivals[pipe] = '{1, port, class_index, cells * 128};
   endtask
 
-  task automatic test_malformed();
-    reset_block(0);
-    single(1, 1, 0, MALFORMED, "length 0");
-    single(1, 1, 9217, MALFORMED, "length 9217");
-    expect_int(free_count(), NUM_CELLS, "malformed takes no cells");
-    expect_int(queue_len(9), 0, "malformed leaves the queue");
-    single(1, 1, 9216, ADMIT, "length 9216");
-    expect_int(free_count(), NUM_CELLS - 72, "9216 bytes take 72 cells");
-    single(1, 1, 129, ADMIT, "length 129");
-    expect_int(queue_len(9), 74, "129 bytes take 2 cells");
-  endtask
-
-  task automatic test_ready();
-    reset_block(0);
-    @(negedge clk);
-    tree_afull = 1'b1;
-    @(negedge clk);
-    expect_int(po_desc_ready, 0, "ready falls after tree_afull");
-    tree_afull = 1'b0;
-    @(negedge clk);
-    expect_int(po_desc_ready, 4'hF, "ready returns");
-  endtask
-
-  task automatic test_longest_port();
-    int takes[8];
-    reset_block(0);
-    fill_queue(1, 0, 216);
-    fill_queue(1, 1, 216);
-    fill_queue(2, 0, 360);
-    fill_queue(3, 0, 232);
-    settle();
-    expect_int(free_count(), 0, "buffer full");
-    expect_int(queue_elig(8), 216, "committed cells eligible");
-
-    single(0, 5, 1280, PUSHOUT, "full buffer push-out");
-    expect_int(seen_port[0], 1, "victim is the longest port");
-    expect_int(seen_class[0], 0, "victim class is the lowest");
-    takes = '{10, 0, 0, 0, 0, 0, 0, 0};
-    expect_take(0, takes, "full buffer push-out");
-    expect_int(claim(8), 10, "claim recorded");
-    check(po_claim_pending[8] && !po_claim_pending[9], "claim pending flags");
-    expect_int(queue_len(8), 206, "claimed cells leave the victim length");
-    expect_int(queue_elig(8), 206, "claimed cells leave the victim eligible");
-    expect_int(port_len(1), 422, "victim port length");
-    expect_int(queue_len(5), 10, "arrival length");
-    expect_int(free_count(), 0, "free count after a push-out from zero");
-
-    // own port with no lower class
-    single(1, 0, 128, DROP_POLICY, "own port with class 0");
-    expect_int(port_len(1), 422, "drop changes nothing");
-    single(1, 1, 128, PUSHOUT, "own port with a lower class");
-    expect_int(seen_port[0], 1, "own port victim");
-    expect_int(seen_class[0], 0, "own port victim class");
-    expect_int(claim(8), 11, "claim grows");
-    expect_int(queue_len(9), 217, "arrival counted on its own port");
-
-    // surplus of reports, two in one cycle on the same queue
-    clear_stage();
-    stage_report = 4'b0011;
-    stage_report_queue[0] = 8;
-    stage_report_cells[0] = 6;
-    stage_report_queue[1] = 8;
-    stage_report_cells[1] = 72;
-    arrive();
-    check(seen_surplus == 4'b0010, "surplus only on the lane that overshoots");
-    expect_int(seen_surplus_cells[1], 67, "surplus of the second report");
-    expect_int(claim(8), 0, "claim covered");
-    check(!po_claim_pending[8], "claim pending clears");
-    expect_int(queue_len(8), 205 - 67, "surplus leaves the length");
-    expect_int(queue_elig(8), 205 - 67, "surplus leaves the eligible cells");
-    expect_int(port_len(1), 422 - 67, "surplus leaves the port length");
-    expect_int(int'(u_admit.pending_claimed_reg), 11, "claimed cells wait for their frees");
-
-    // eviction frees pay the claims first
-    @(negedge clk);
-    credit_evict = 5'd8;
-    @(negedge clk);
-    expect_int(free_count(), 0, "first frees pay the claims");
-    credit_evict   = 5'd16;
-    credit_dequeue = 5'd3;
-    @(negedge clk);
-    expect_int(free_count(), 16 - 3 + 3, "rest of the frees reach the free count");
-    credit_evict   = 5'd0;
-    credit_dequeue = 5'd0;
-    @(negedge clk);
-    expect_int(int'(u_admit.pending_claimed_reg), 0, "claims paid");
-  endtask
-
-  task automatic test_ties();
-    reset_block(0);
-    fill_queue(2, 0, 328);
-    fill_queue(5, 0, 328);
-    fill_queue(6, 0, 328);
-    fill_queue(0, 0, 40);
-    settle();
-    expect_int(free_count(), 0, "buffer full");
-    single(3, 0, 100, PUSHOUT, "three ports tied");
-    expect_int(seen_port[0], 2, "tie goes to the lower index");
-    single(5, 4, 100, PUSHOUT, "arrival counted on its own port");
-    expect_int(seen_port[0], 5, "own port wins with the arrival counted");
-    expect_int(seen_class[0], 0, "own port class below the arrival");
-    single(6, 0, 100, DROP_POLICY, "own port, nothing below");
-    expect_int(port_len(6), 328, "drop leaves the port");
-  endtask
-
-  task automatic test_two_classes();
-    int takes[8];
-    reset_block(0);
-    fill_queue(4, 0, 30);
-    fill_queue(4, 1, 72);
-    fill_queue(4, 2, 216);
-    fill_queue(0, 0, 288);
-    fill_queue(1, 0, 288);
-    fill_queue(2, 0, 130);
-    settle();
-    expect_int(free_count(), 0, "buffer full");
-    single(7, 7, 9216, PUSHOUT, "9216 bytes from two classes");
-    expect_int(seen_port[0], 4, "victim port");
-    expect_int(seen_class[0], 0, "lowest class with a take");
-    takes = '{30, 42, 0, 0, 0, 0, 0, 0};
-    expect_take(0, takes, "9216 bytes");
-    expect_int(claim(32), 30, "claim on class 0");
-    expect_int(claim(33), 42, "claim on class 1");
-    expect_int(queue_elig(33), 30, "class 1 eligible after the claim");
-    expect_int(queue_len(63), 72, "arrival length");
-  endtask
-
-  task automatic test_same_cycle();
-    int takes[8];
-    reset_block(0);
-    fill_queue(3, 0, 288);
-    fill_queue(3, 1, 144);
-    fill_queue(1, 0, 360);
-    fill_queue(0, 0, 232);
-    settle();
-    expect_int(free_count(), 0, "buffer full");
-    clear_stage();
-    stage(0, 5, 0, 9216);
-    stage(1, 1, 2, 1);
-    stage(2, 3, 1, 1280);
-    stage(3, 0, 0, 9216);
-    arrive();
-    expect_int(seen_code[0], PUSHOUT, "pipe 0 verdict");
-    expect_int(seen_port[0], 3, "pipe 0 victim port");
-    expect_int(seen_code[1], PUSHOUT, "pipe 1 verdict");
-    expect_int(seen_port[1], 1, "pipe 1 sees pipe 0 and its own cell");
-    expect_int(seen_code[2], PUSHOUT, "pipe 2 verdict");
-    expect_int(seen_port[2], 3, "pipe 2 on its own port");
-    expect_int(seen_code[3], PUSHOUT, "pipe 3 verdict");
-    expect_int(seen_port[3], 1, "pipe 3 tie to the lower index");
-    takes = '{72, 0, 0, 0, 0, 0, 0, 0};
-    expect_take(0, takes, "pipe 0");
-    takes = '{1, 0, 0, 0, 0, 0, 0, 0};
-    expect_take(1, takes, "pipe 1");
-    takes = '{10, 0, 0, 0, 0, 0, 0, 0};
-    expect_take(2, takes, "pipe 2");
-    takes = '{72, 0, 0, 0, 0, 0, 0, 0};
-    expect_take(3, takes, "pipe 3");
-    expect_int(claim(24), 82, "claims on port 3");
-    expect_int(claim(8), 73, "claims on port 1");
-    expect_int(port_len(0), 304, "port 0 length");
-    expect_int(port_len(1), 288, "port 1 length");
-    expect_int(port_len(3), 360, "port 3 length");
-    expect_int(port_len(5), 72, "port 5 length");
-    expect_int(free_count(), 0, "free count");
-
-    // four arrivals to the longest port itself
-    clear_stage();
-    for (int pipe = 0; pipe < 4; pipe++) stage(pipe, 3, 7, 100);
-    arrive();
-    for (int pipe = 0; pipe < 4; pipe++) begin
-      expect_int(seen_code[pipe], PUSHOUT, $sformatf("pipe %0d to the longest port", pipe));
-      expect_int(seen_port[pipe] * 8 + seen_class[pipe], 24, $sformatf("pipe %0d victim", pipe));
+  // send the staged arrivals in cycle t
+  task automatic send(input int t);
+    go(t);
+    check(desc_ready == 4'hF, "descriptor ready");
+    for (int i = 0; i < 4; i++) begin
+      desc_valid[i] = arrivals[i].valid != 0;
+      desc_port[i*3+:3] = 3'(arrivals[i].port);
+      desc_class[i*3+:3] = 3'(arrivals[i].class_index);
+      desc_length[i*14+:14] = 14'(arrivals[i].length);
     end
-    expect_int(claim(24), 86, "four more claims");
-    expect_int(queue_len(31), 4, "four arrivals counted");
-    expect_int(port_len(3), 360, "port 3 length unchanged");
+    @(negedge clk);
+    desc_valid = '0;
+    clear_arrivals();
   endtask
 
-  task automatic test_start_wins();
-    int takes[8];
-    reset_block(0);
-    fill_queue(6, 0, 20);
-    fill_queue(6, 1, 300);
-    fill_queue(0, 0, 288);
-    fill_queue(1, 0, 288);
-    fill_queue(2, 0, 128);
-    settle();
-    expect_int(free_count(), 0, "buffer full");
-    head_valid[48] = 1'b1;
-    head_cells[48*7+:7] = 7'd20;
-    head_valid[49] = 1'b1;
-    head_cells[49*7+:7] = 7'd72;
-    settle();
-    check(po_nonempty[48] && po_nonempty[49], "nonempty flags");
-
-    clear_stage();
-    stage(0, 2, 0, 640);
-    stage_start_req[6]   = 1'b1;
-    stage_start_class[6] = 0;
-    arrive();
-    check(seen_grant[6], "dequeue start granted");
-    expect_int(seen_code[0], PUSHOUT, "claim moves past the started queue");
-    expect_int(seen_port[0], 6, "victim port after the start");
-    expect_int(seen_class[0], 1, "victim class moves up");
-    takes = '{0, 5, 0, 0, 0, 0, 0, 0};
-    expect_take(0, takes, "start wins");
-    expect_int(queue_len(48), 0, "started packet leaves the length");
-    expect_int(queue_elig(48), 0, "started packet leaves the eligible cells");
-    expect_int(claim(48), 0, "no claim on the started queue");
-    expect_int(claim(49), 5, "claim on the next class");
-    head_valid[48] = 1'b0;
-
-    // head within the eligible cells starts
-    settle();
-    check(po_nonempty[49], "72-cell head within the eligible cells");
-    clear_stage();
-    stage_start_req[6]   = 1'b1;
-    stage_start_class[6] = 1;
-    arrive();
-    check(seen_grant[6], "head within the eligible cells starts");
-    settle();
-    expect_int(queue_elig(49), 300 - 5 - 72, "eligible after the start");
-
-    // a fully claimed head is held back
-    head_valid[40] = 1'b1;
-    head_cells[40*7+:7] = 7'd1;
-    settle();
-    check(!po_nonempty[40], "claimed head not flagged");
-    clear_stage();
-    stage_start_req[5]   = 1'b1;
-    stage_start_class[5] = 0;
-    arrive();
-    check(!seen_grant[5], "claimed head not started");
-    head_valid[40] = 1'b0;
+  // commit a packet on lane 0 in cycle c, one beat
+  task automatic commit(input int c, input int queue, input int cells, output int first);
+    go(c);
+    first = next_cell;
+    next_cell = (next_cell + 1) % NUM_CELLS;
+    append_valid[0] = 1'b1;
+    append_last[0] = 1'b1;
+    append_queue[0+:6] = 6'(queue);
+    append_length[0+:14] = 14'(cells * 128);
+    append_cell0[0+:CW] = CW'(first);
+    head_first[queue].push_back(first);
+    head_size[queue].push_back(cells);
+    refresh_heads();
+    @(negedge clk);
+    append_valid = '0;
+    append_last = '0;
   endtask
 
-  task automatic test_reservation_clamp();
-    reset_block(0);
-    csr_resv[3*17+:17] = 17'd64;
-    for (int port = 1; port < 8; port++) fill_queue(port, 3, 72);
-    fill_queue(1, 0, 456);
-    settle();
-    expect_int(free_count(), 64, "free count 64");
-    expect_int(po_resv_unused, 64, "held-back total 64");
-    single(0, 3, 9216, PUSHOUT, "72 cells against 64 visible");
-    expect_int(seen_port[0], 1, "clamp victim port");
-    expect_int(seen_take[0][0], 8, "claim covers the rest");
-    expect_int(free_count(), 0, "free count never negative");
+  // admit a packet from free cells and commit it; returns its first cell
+  task automatic fill(input int queue, input int cells, output int first);
+    automatic int t = now();
+    stage(0, queue / 8, queue % 8, cells);
+    send(t);
+    expect_verdict(t, 0, ADMIT, 0, 0);
+    commit(now(), queue, cells, first);
   endtask
 
-  task automatic test_overshoot();
-    int takes[8];
-    reset_block(0);
-    csr_resv[0*17+:17] = 17'd20;
-    fill_queue(2, 0, 100);
-    fill_queue(2, 1, 50);
-    for (int port = 0; port < 7; port++) if (port != 2) fill_queue(port, 0, 141);
-    fill_queue(7, 0, 28);
-    settle();
-    expect_int(free_count(), 0, "buffer full");
-    single(7, 5, 1920, PUSHOUT, "reserved class offers past the overshoot");
-    expect_int(seen_port[0], 2, "overshoot victim port");
-    takes = '{9, 6, 0, 0, 0, 0, 0, 0};
-    expect_take(0, takes, "overshoot");
-    single(7, 5, 9216, DROP_POLICY, "reserved queue protected");
-    expect_int(queue_len(0), 141, "reserved queue keeps its reservation and overshoot");
-    expect_int(queue_len(16), 91, "reserved victim after its claim");
+  task automatic set_resv(input int class_index, input int cells);
+    @(negedge clk);
+    csr_resv[class_index*17+:17] = 17'(cells);
+    // the held-back total settles within the reservation lag
+    repeat (`SBM_RESV_LAG + 2) @(negedge clk);
   endtask
 
+  // a start request held in cycle g only
+  task automatic request(input int g, input int port, input int class_index);
+    go(g);
+    start_req[port] = 1'b1;
+    start_class[port*3+:3] = 3'(class_index);
+    @(negedge clk);
+    start_req[port] = 1'b0;
+  endtask
+
+  task automatic expect_start(input int g, input int port, input int answer, input string what);
+    go(g + 1);
+    expect_int(ring_start[g%RING][port], answer, what);
+  endtask
+
+  task automatic report(input int e, input int lane, input int queue, input int beyond, input int covered,
+                        input int surplus);
+    go(e);
+    report_valid[lane] = 1'b1;
+    report_queue[lane*6+:6] = 6'(queue);
+    report_beyond[lane] = beyond != 0;
+    report_covered[lane*7+:7] = 7'(covered);
+    report_surplus[lane*7+:7] = 7'(surplus);
+    @(negedge clk);
+    report_valid = '0;
+  endtask
+
+  // settle: no event in flight
+  task automatic idle(input int cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  // arrival 0 evicts a 72-cell packet; arrivals 1 to 3 fit in its surplus
+  task automatic test_surplus_reuse();
+    int first[3];
+    int t;
+    $display("test: surplus reuse within one cycle");
+    reset_all();
+    fill(8, 64, first[0]);
+    fill(8, 72, first[1]);
+    fill(8, 72, first[2]);
+    set_resv(7, 100);
+    idle(2);
+    // F = 816, U = 800, vis = 16
+    expect_int(free_cells(), 1024 - 208, "free cells before");
+    expect_int(int'(resv_total), 800, "held-back total");
+    stage(0, 0, 0, 72);
+    stage(1, 2, 0, 5);
+    stage(2, 3, 0, 5);
+    stage(3, 4, 0, 5);
+    t = now();
+    send(t);
+    expect_verdict(t, 0, PUSHOUT, 1, 0);
+    expect_verdict(t, 1, ADMIT, 0, 0);
+    expect_verdict(t, 2, ADMIT, 0, 0);
+    expect_verdict(t, 3, ADMIT, 0, 0);
+    expect_claim(t, 0, 1, 0, 1, 0, first[2], 3);
+    // the 16 surplus cells replace the 16 visible ones that arrival 0 took
+    expect_int(free_cells(), 1024 - 208 - 15, "free cells after");
+    expect_int(qlen(8), 136, "victim queue length");
+    expect_int(qelig(8), 136, "victim eligible cells");
+    expect_int(wcount(8), 2, "victim window entries");
+    expect_int(plen(1), 136, "victim port length");
+    expect_int(plen(0), 72, "arrival port length");
+  endtask
+
+  // four arrivals against equal port lengths; ties go to the lower port
+  task automatic test_equal_ports();
+    int first[3][5];
+    int t;
+    $display("test: four arrivals, equal port lengths");
+    reset_all();
+    for (int k = 0; k < 5; k++) begin
+      fill(8, 8, first[0][k]);
+      fill(16, 8, first[1][k]);
+      fill(24, 8, first[2][k]);
+    end
+    set_resv(7, 125);
+    idle(2);
+    // F = 904, U = 1000, vis = 0
+    for (int i = 0; i < 4; i++) stage(i, 0, 0, 8);
+    t = now();
+    send(t);
+    expect_verdict(t, 0, PUSHOUT, 1, 0);
+    expect_verdict(t, 1, PUSHOUT, 2, 0);
+    expect_verdict(t, 2, PUSHOUT, 3, 0);
+    // port 0 then holds 32 cells, level with ports 1 to 3, and its own classes offer nothing
+    expect_verdict(t, 3, DROP_POLICY, 0, 0);
+    expect_claim(t, 0, 1, 0, 1, 0, first[0][4], 5);
+    expect_claim(t, 1, 2, 0, 1, 0, first[1][4], 5);
+    expect_claim(t, 2, 3, 0, 1, 0, first[2][4], 5);
+    expect_int(ring_claim[(t+4)%RING][3], NONE, "no claim for the drop");
+    expect_int(plen(0), 24, "arrival port length");
+    expect_int(free_cells(), 1024 - 120, "free cells unchanged");
+  endtask
+
+  // a one-packet queue met by a start and a claim
+  task automatic one_packet_queue(output int first);
+    reset_all();
+    fill(40, 10, first);
+    set_resv(7, 125);
+    idle(2);
+    // F = 1014, U = 1000, vis = 14 for classes 0 to 6
+  endtask
+
+  task automatic test_start_and_claim();
+    int first;
+    int t;
+    $display("test: start and claim on a one-packet queue");
+
+    // claim alone
+    one_packet_queue(first);
+    stage(0, 5, 6, 24);
+    t = now();
+    send(t);
+    expect_verdict(t, 0, PUSHOUT, 5, 0);
+    expect_claim(t, 0, 5, 0, 1, 0, first, 1);
+
+    // start in the decision cycle wins
+    one_packet_queue(first);
+    stage(0, 5, 6, 24);
+    t = now();
+    send(t);
+    request(t + 2, 5, 0);
+    expect_start(t + 2, 5, 1, "start granted in the decision cycle");
+    expect_verdict(t, 0, DROP_POLICY, 0, 0);
+    expect_int(qlen(40), 0, "started queue length");
+
+    // start one cycle before the decision
+    one_packet_queue(first);
+    stage(0, 5, 6, 24);
+    t = now();
+    send(t);
+    request(t + 1, 5, 0);
+    expect_start(t + 1, 5, 1, "start granted before the decision");
+    expect_verdict(t, 0, DROP_POLICY, 0, 0);
+
+    // claim in the decision cycle, start in the next: the queue is empty
+    one_packet_queue(first);
+    stage(0, 5, 6, 24);
+    t = now();
+    send(t);
+    request(t + 3, 5, 0);
+    expect_start(t + 3, 5, 0, "start after the claim answers empty");
+    expect_verdict(t, 0, PUSHOUT, 5, 0);
+    expect_int(int'(queue_nonempty[40]), 0, "claimed queue not flagged");
+  endtask
+
+  // a jumbo arrival against one-cell packets above a 10-cell head
+  task automatic test_beyond_window();
+    int first;
+    int one_cell[18];
+    int t;
+    $display("test: beyond-window claim and its straddler");
+    reset_all();
+    fill(8, 10, first);
+    for (int k = 0; k < 18; k++) fill(8, 1, one_cell[k]);
+    set_resv(7, 125);
+    idle(2);
+    expect_int(wcount(8), 16, "window full");
+    // F = 996, vis = 0, d = 26: sixteen named cells, ten beyond, two cells left below
+    stage(0, 0, 0, 26);
+    t = now();
+    send(t);
+    expect_verdict(t, 0, PUSHOUT, 1, 0);
+    expect_claim(t, 0, 1, 0, 16, 10, one_cell[17], 19);
+    expect_int(beyond_cells(8), 10, "beyond cells outstanding");
+    expect_int(below_cells(8), 2, "cells below the region");
+    expect_int(qelig(8), 2, "eligible cells left");
+    expect_int(wcount(8), 0, "window drained");
+
+    // the head lies across the region, so a start answers empty
+    request(now(), 1, 0);
+    expect_start(now() - 1, 1, 0, "head across the region does not start");
+
+    // reports: two one-cell packets, then the straddler with its surplus
+    t = now();
+    report(t, 0, 8, 1, 1, 0);
+    report(t + 1, 0, 8, 1, 1, 0);
+    report(t + 2, 1, 8, 1, 8, 2);
+    go(t + 3);
+    expect_int(beyond_cells(8), 8, "reports count from two cycles later");
+    expect_int(free_cells(), 996, "free cells before the surplus");
+    expect_int(qelig(8), 2, "eligible cells before the surplus");
+    go(t + 4);
+    expect_int(beyond_cells(8), 0, "region closed");
+    expect_int(qelig(8), 0, "straddler surplus off the eligible cells");
+    expect_int(qlen(8), 0, "straddler surplus off the length");
+    expect_int(plen(1), 0, "straddler surplus off the port length");
+    expect_int(free_cells(), 998, "straddler surplus in the free count");
+  endtask
+
+  // a commit counts from the second cycle after it
+  task automatic test_commit_timing();
+    int first;
+    int t;
+    int c;
+    $display("test: commit and free timing");
+    reset_all();
+    stage(0, 2, 3, 3);
+    t = now();
+    send(t);
+    expect_verdict(t, 0, ADMIT, 0, 0);
+    c = now();
+    commit(c, 19, 3, first);
+    request(c + 1, 2, 3);
+    expect_start(c + 1, 2, 0, "start one cycle after the commit is empty");
+    request(c + 2, 2, 3);
+    expect_start(c + 2, 2, 1, "start two cycles after the commit");
+    expect_int(qlen(19), 0, "started");
+    expect_int(free_cells(), 1024 - 3, "free cells before the dequeue");
+
+    // three non-empty beats in h count from h + READ_LATENCY + 2
+    go(now() + 1);
+    t = now();
+    deq_valid = 8'h07;
+    deq_ready = 8'h0F;
+    @(negedge clk);
+    deq_valid = '0;
+    go(t + READ_LATENCY + 1);
+    expect_int(free_cells(), 1024 - 3, "free count before the credit");
+    go(t + READ_LATENCY + 2);
+    expect_int(free_cells(), 1024, "free count with the credit");
+  endtask
+
+  // threshold build: length after admission against alpha times the free count
   task automatic test_threshold();
-    reset_block(1);
-    csr_resv[2*17+:17] = 17'd100;
-    csr_alpha[2*4+:4]  = -4'sd4;
-    csr_alpha[0*4+:4]  = -4'sd2;
-    csr_alpha[1*4+:4]  = 4'sd2;
-    settle();
-    expect_int(dt_resv_unused, 800, "held-back total");
-    single(0, 2, 9216, ADMIT, "within the reservation");
-    settle();
-    single(0, 2, 9216, DROP_THRESHOLD, "past the reservation and F/16");
-    single(1, 0, 9216, ADMIT, "within F/4");
-    single(1, 0, 9216, ADMIT, "still within F/4");
-    single(1, 0, 9216, DROP_THRESHOLD, "past F/4");
-    expect_int(free_count(), 808, "threshold free count");
-    single(2, 1, 9216, ADMIT, "within 4F");
-    single(3, 1, 9216, DROP_THRESHOLD, "visible free count too small");
-    expect_int(free_count(), 736, "threshold free count at the end");
-    check(dt_claim_pending == '0, "no claims in the threshold build");
+    int t;
+    $display("test: threshold build");
+    reset_all();
+    @(negedge clk);
+    csr_alpha[0+:4] = 4'hC;  // 2^-4: 64 cells of 1024
+    idle(3);
+    stage(0, 1, 0, 60);
+    t = now();
+    send(t);
+    expect_dt_verdict(t, 0, ADMIT);
+    stage(0, 1, 0, 8);
+    t = now();
+    send(t);
+    expect_dt_verdict(t, 0, DROP_THRESHOLD);
+    stage(0, 1, 0, 0);
+    t = now();
+    send(t);
+    expect_dt_verdict(t, 0, MALFORMED);
+  endtask
+
+
+  // random traffic; every decision cycle is compared with the model's decision function on the
+  // state held in the registers, with the starts of the cycle applied by the rule of the contract
+  localparam int QUEUE_INTS = 4 + 2 * 16 + 3;
+  localparam int STATE_HEAD = 2 + 3 * 8;
+  localparam int STATE_INTS = STATE_HEAD + 64 * QUEUE_INTS;
+  localparam int RESULT_HEAD = 8;
+  localparam int CLAIM_INTS = 6;
+  localparam int RESULT_INTS = RESULT_HEAD + 8 * CLAIM_INTS + STATE_INTS;
+
+  import "DPI-C" function int tb_decide(
+    input int state_flat[STATE_INTS],
+    input int chain,
+    input int port,
+    input int cls,
+    input int length
+  );
+  import "DPI-C" function int tb_result(input int index);
+  import "DPI-C" function string tb_decide_error();
+
+  wire [64*7-1:0] peek_beyond;
+  wire [64*NW-1:0] peek_below;
+  for (genvar q = 0; q < 64; q++) begin : g_peek
+    assign peek_beyond[q*7+:7] = u_occupancy.g_windows.g_queue[q].beyond_reg;
+    assign peek_below[q*NW+:NW] = u_occupancy.g_windows.g_queue[q].below_reg;
+  end
+
+  typedef struct {
+    int first;
+    int cells;
+    int committed;
+    int state;  // 0 eligible, 1 named, 2 started, 3 in a claimed region
+    int uncovered;  // cells left eligible by a beyond part
+    int reported;  // cycle of its eviction report, -1 before
+  } packet_t;
+
+  typedef struct {
+    int due;
+    int queue;
+    int beyond;
+    int covered;
+    int surplus;
+    int first;
+  } report_t;
+
+  typedef struct {
+    int queue;
+    int length;
+  } pending_t;
+
+  bit random_on = 0;
+  packet_t packets[64][$];
+  report_t reports[$];
+  pending_t pending[4][$];
+  bit cell_used[NUM_CELLS];
+  int cell_next = 0;
+  int sent_valid[RING][4];
+  int sent_port[RING][4];
+  int sent_class[RING][4];
+  int sent_length[RING][4];
+  int len_history[8][64];
+  int resv_history[8][8];
+  int start_pending[8];
+  int start_class_of[8];
+  int credit_cells[8];
+  int decided = 0;
+  int pushouts = 0;
+  int beyond_decisions = 0;
+  int multi_class = 0;
+  int starts_granted = 0;
+  int starts_empty = 0;
+  int reports_sent = 0;
+  int named_reports = 0;
+  int named_head_waits = 0;
+
+  function automatic int new_cell();
+    while (cell_used[cell_next]) cell_next = (cell_next + 1) % NUM_CELLS;
+    cell_used[cell_next] = 1'b1;
+    return cell_next;
+  endfunction
+
+  function automatic int find_packet(input int queue, input int first);
+    for (int k = 0; k < packets[queue].size(); k++)
+    if (packets[queue][k].first == first && packets[queue][k].state != 2) return k;
+    return -1;
+  endfunction
+
+  task automatic drop_packet(input int queue, input int k);
+    cell_used[packets[queue][k].first] = 1'b0;
+    packets[queue].delete(k);
+  endtask
+
+  // the oldest packet still linked; a named packet stays linked until its report
+  function automatic int head_index(input int queue);
+    for (int k = 0; k < packets[queue].size(); k++) if (packets[queue][k].reported < 0) return k;
+    return -1;
+  endfunction
+
+  task automatic drive_heads();
+    for (int q = 0; q < 64; q++) begin
+      automatic int k = head_index(q);
+      head_valid[q] = k >= 0;
+      head_cells[q*7+:7] = k >= 0 ? 7'(packets[q][k].cells) : 7'd0;
+    end
+  endtask
+
+  // The head counts as named while a named packet is outstanding and no eligible cell lies
+  // below the oldest one. A report counts from the state after the cycle it is seen in, so
+  // reported packets stay in the lists until then.
+  function automatic bit head_named(input int queue);
+    automatic int below = 0;
+    for (int k = 0; k < packets[queue].size(); k++) begin
+      if (packets[queue][k].state == 1) return below == 0;
+      if (packets[queue][k].state == 0) below += packets[queue][k].cells;
+      if (packets[queue][k].state == 3) below += packets[queue][k].uncovered;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic retire_reported(input int x);
+    for (int q = 0; q < 64; q++) begin
+      for (int k = packets[q].size() - 1; k >= 0; k--)
+      if (packets[q][k].reported >= 0 && packets[q][k].reported <= x - 2) drop_packet(q, k);
+    end
+  endtask
+
+  function automatic int signed_alpha(input int bits);
+    return bits >= 8 ? bits - 16 : bits;
+  endfunction
+
+  // compare one decision cycle with the model
+  task automatic compare_cycle(input int x);
+    int state[STATE_INTS];
+    int result[RESULT_HEAD+8*CLAIM_INTS];
+    int chain = 0;
+    int t = x - 2;
+    int pops[64];
+    int count_after_start[64];
+    int beyond_before[64];
+
+    state[0] = 1;
+    state[1] = int'(u_admit.free_reg);
+    for (int c = 0; c < 8; c++) begin
+      state[2+c] = int'(u_admit.resv_reg[c*17+:17]);
+      state[10+c] = resv_history[(x-4)%8][c];
+      state[18+c] = signed_alpha(int'(u_admit.alpha_reg[c*4+:4]));
+    end
+    for (int q = 0; q < 64; q++) begin
+      automatic int base = STATE_HEAD + q * QUEUE_INTS;
+      automatic int count = wcount(q);
+      state[base+0] = qlen(q);
+      state[base+1] = qelig(q);
+      state[base+2] = count;
+      state[base+3] = int'(peek_beyond[q*7+:7]);
+      for (int e = 0; e < 16; e++) begin
+        automatic int entry = count - 1 - e;
+        state[base+4+2*e] = (e < count) ? int'(window_first[(q*16+entry)*CW+:CW]) : 0;
+        state[base+5+2*e] = (e < count) ? int'(window_cells[(q*16+entry)*7+:7]) : 0;
+      end
+      state[base+36] = state[base+3] > 0 ? int'(peek_below[q*NW+:NW]) : 0;
+      state[base+37] = int'(commit_seq[q*16+:16]);
+      state[base+38] = len_history[(x-3)%8][q];
+      beyond_before[q] = state[base+3];
+    end
+
+    // starts of the cycle, by the contract
+    for (int p = 0; p < 8; p++) begin
+      automatic int q = p * 8 + int'(start_class[p*3+:3]);
+      automatic int base = STATE_HEAD + q * QUEUE_INTS;
+      automatic int head = int'(head_cells[q*7+:7]);
+      automatic bit shown = head_valid[q] && !head_named(q);
+      automatic bit below = state[base+3] == 0 || head <= state[base+36];
+      automatic bit may = state[base+1] > 0 && shown && below;
+      automatic bit none = state[base+1] == 0 || (shown && !below);
+      if (start_req[p]) begin
+        expect_int(int'(start_grant[p]), int'(may), $sformatf("start grant port %0d", p));
+        expect_int(int'(start_empty[p]), int'(none), $sformatf("start empty port %0d", p));
+        if (state[base+1] > 0 && head_valid[q] && !shown) named_head_waits++;
+      end
+      if (start_req[p] && may) begin
+        automatic int window_sum = 0;
+        for (int e = 0; e < state[base+2]; e++) window_sum += state[base+5+2*e];
+        state[base+0] -= head;
+        state[base+1] -= head;
+        if (state[base+3] > 0) state[base+36] -= head;
+        if (state[base+2] > 0 && window_sum == state[base+1] + head) begin
+          for (int e = 0; e < 15; e++) begin
+            state[base+4+2*e] = state[base+6+2*e];
+            state[base+5+2*e] = state[base+7+2*e];
+          end
+          state[base+2] -= 1;
+        end
+      end
+    end
+    for (int q = 0; q < 64; q++) begin
+      count_after_start[q] = state[STATE_HEAD+q*QUEUE_INTS+2];
+      pops[q] = 0;
+    end
+
+    for (int i = 0; i < 4; i++) begin
+      automatic int slot = t % RING;
+      automatic int code;
+      automatic string what;
+      if (!sent_valid[slot][i]) continue;
+      code = tb_decide(state, chain, sent_port[slot][i], sent_class[slot][i], sent_length[slot][i]);
+      chain = 1;
+      for (int k = 0; k < RESULT_HEAD + 8 * CLAIM_INTS; k++) result[k] = tb_result(k);
+      if (code < 0) begin
+        check(0, $sformatf("model refused the state of cycle %0d: %s", x, tb_decide_error()));
+        return;
+      end
+      decided++;
+      what = $sformatf("cycle %0d pipe %0d", x, i);
+      expect_int(int'(u_admit.loop_code[i*3+:3]), code, {what, " code"});
+      if (code == PUSHOUT) begin
+        automatic int classes = 0;
+        // reports come after the verdict of x + 2
+        automatic int due = x + 3 + $urandom_range(0, 3);
+        pushouts++;
+        if (result[7] != 0) beyond_decisions++;
+        expect_int(int'(u_admit.loop_port[i*3+:3]), result[1], {what, " victim port"});
+        expect_int(int'(u_admit.loop_class[i*3+:3]), result[2], {what, " victim class"});
+        for (int c = 0; c < 8; c++) begin
+          automatic int claim = RESULT_HEAD + c * CLAIM_INTS;
+          automatic int q = result[1] * 8 + c;
+          if (result[claim] > 0) classes++;
+          expect_int(int'(dec_claim_taken[(i*8+c)*8+:8]), result[claim], $sformatf(
+                     "%s class %0d taken", what, c));
+          expect_int(int'(u_admit.loop_named[(i*8+c)*5+:5]), result[claim+1], $sformatf(
+                     "%s class %0d named", what, c));
+          expect_int(int'(u_admit.loop_beyond[(i*8+c)*7+:7]), result[claim+2], $sformatf(
+                     "%s class %0d beyond", what, c));
+          if (result[claim+1] > 0) begin
+            expect_int(int'(u_admit.loop_first[(i*8+c)*CW+:CW]), result[claim+3], $sformatf(
+                       "%s class %0d first cell", what, c));
+            expect_int(int'(u_admit.loop_seq[(i*8+c)*16+:16]), result[claim+5], $sformatf(
+                       "%s class %0d sequence", what, c));
+            // named packets stay linked until their reports
+            for (int e = pops[q]; e < pops[q] + result[claim+1]; e++) begin
+              automatic int k = find_packet(q, int'(window_first[(q*16+e)*CW+:CW]));
+              check(k >= 0 && packets[q][k].state == 0, $sformatf(
+                    "%s class %0d named packet %0d is eligible", what, c, e));
+              if (k >= 0) begin
+                packets[q][k].state = 1;
+                reports.push_back('{due, q, 0, 0, 0, packets[q][k].first});
+                due++;
+              end
+            end
+            pops[q] += result[claim+1];
+          end
+          if (result[claim+2] > 0) begin
+            // the beyond part: whole packets from the newest eligible one down
+            automatic int rest = result[claim+2];
+            for (int k = packets[q].size() - 1; k >= 0 && rest > 0; k--) begin
+              if (packets[q][k].state == 0 && packets[q][k].committed <= x - 2) begin
+                automatic int covered = packets[q][k].cells < rest ? packets[q][k].cells : rest;
+                rest -= covered;
+                packets[q][k].state = 3;
+                packets[q][k].uncovered = packets[q][k].cells - covered;
+                reports.push_back('{due, q, 1, covered, packets[q][k].cells - covered,
+                                    packets[q][k].first});
+                due++;
+              end
+            end
+            check(rest == 0, $sformatf("%s class %0d beyond part is covered by packets", what, c));
+          end
+        end
+        if (classes > 1) multi_class++;
+      end else begin
+        expect_int(int'(u_admit.loop_claimed[i]), 0, {what, " no claim"});
+      end
+    end
+
+    // state left by the loop
+    if (chain) begin
+      for (int k = 0; k < STATE_INTS; k++) state[k] = tb_result(RESULT_HEAD + 8 * CLAIM_INTS + k);
+    end
+    expect_int(int'(dec_free), state[1], $sformatf("cycle %0d free cells after the loop", x));
+    for (int p = 0; p < 8; p++) begin
+      automatic int sum = 0;
+      for (int c = 0; c < 8; c++) sum += state[STATE_HEAD+(p*8+c)*QUEUE_INTS];
+      expect_int(int'(dec_port_len[p*NW+:NW]), sum, $sformatf("cycle %0d port %0d length", x, p));
+    end
+    for (int q = 0; q < 64; q++) begin
+      automatic int base = STATE_HEAD + q * QUEUE_INTS;
+      automatic string what = $sformatf("cycle %0d queue %0d", x, q);
+      expect_int(int'(dec_queue_len[q*NW+:NW]), state[base+0], {what, " length"});
+      expect_int(int'(dec_queue_elig[q*NW+:NW]), state[base+1], {what, " eligible"});
+      expect_int(count_after_start[q] - int'(dec_window_pops[q*5+:5]), state[base+2], {what,
+                                                                                       " window"});
+      if (dec_region_open[q]) begin
+        expect_int(int'(dec_region_cells[q*7+:7]), state[base+3], {what, " new region"});
+        expect_int(int'(dec_queue_elig[q*NW+:NW]), state[base+36], {what, " cells below"});
+      end else expect_int(beyond_before[q], state[base+3], {what, " region"});
+    end
+  endtask
+
+  // one cycle of random traffic, driven from the falling edge
+  task automatic random_cycle();
+    int x = now();
+    int slot = x % RING;
+
+    // clear last cycle's one-cycle events
+    append_valid = '0;
+    append_last = '0;
+    report_valid = '0;
+    deq_valid = '0;
+    deq_ready = '0;
+
+    // registered views of this cycle
+    for (int q = 0; q < 64; q++) len_history[x%8][q] = qlen(q);
+    for (int c = 0; c < 8; c++) resv_history[x%8][c] = int'(u_admit.resv_reg[c*17+:17]);
+
+    retire_reported(x);
+
+    // admissions seen now go to their pipe, in order
+    for (int i = 0; i < 4; i++)
+    if (adm_valid[i]) pending[i].push_back('{int'(adm_queue[i*6+:6]), int'(adm_length[i*14+:14])});
+
+    // starts requested in earlier cycles are answered now
+    for (int p = 0; p < 8; p++) begin
+      start_req[p] = start_pending[p] != 0;
+      start_class[p*3+:3] = 3'(start_class_of[p]);
+    end
+    drive_heads();
+    #1;
+    if (x >= 8) compare_cycle(x);
+    for (int p = 0; p < 8; p++) begin
+      if (start_req[p] && start_grant[p]) begin
+        automatic int q = p * 8 + start_class_of[p];
+        automatic int k = head_index(q);
+        check(k >= 0, $sformatf("start without a head, port %0d", p));
+        if (k >= 0) begin
+          credit_cells[p] += packets[q][k].cells;
+          check(packets[q][k].state == 0, $sformatf(
+                "start of a packet in state %0d, port %0d", packets[q][k].state, p));
+          drop_packet(q, k);
+        end
+        starts_granted++;
+        start_pending[p] = 0;
+      end else if (start_req[p] && start_empty[p]) begin
+        starts_empty++;
+        start_pending[p] = 0;
+      end
+      if (!start_pending[p] && $urandom_range(0, 3) == 0) begin
+        start_pending[p] = 1;
+        start_class_of[p] = $urandom_range(0, 7);
+      end
+    end
+
+    // commits, one beat each, in pipe order
+    for (int i = 0; i < 4; i++) begin
+      if (pending[i].size() > 0 && $urandom_range(0, 1) == 0) begin
+        automatic pending_t packet = pending[i].pop_front();
+        automatic int first = new_cell();
+        automatic int cells = (packet.length + 127) / 128;
+        append_valid[i] = 1'b1;
+        append_last[i] = 1'b1;
+        append_queue[i*6+:6] = 6'(packet.queue);
+        append_length[i*14+:14] = 14'(packet.length);
+        append_cell0[i*CW+:CW] = CW'(first);
+        packets[packet.queue].push_back('{first, cells, x, 0, cells, -1});
+      end
+    end
+
+    // eviction reports in decision order per queue, one per queue and lane a cycle
+    begin
+      automatic bit busy[64];
+      automatic int lane = 0;
+      for (int r = 0; r < reports.size() && lane < 4; r++) begin
+        automatic report_t item = reports[r];
+        automatic int k;
+        if (busy[item.queue]) continue;
+        busy[item.queue] = 1'b1;
+        if (item.due > x) continue;
+        k = find_packet(item.queue, item.first);
+        check(k >= 0 && packets[item.queue][k].reported < 0, $sformatf(
+              "reported packet of queue %0d is known", item.queue));
+        report_valid[lane] = 1'b1;
+        report_queue[lane*6+:6] = 6'(item.queue);
+        report_beyond[lane] = item.beyond != 0;
+        report_covered[lane*7+:7] = 7'(item.covered);
+        report_surplus[lane*7+:7] = 7'(item.surplus);
+        if (k >= 0) packets[item.queue][k].reported = x;
+        if (item.beyond == 0) named_reports++;
+        reports_sent++;
+        reports.delete(r);
+        r--;
+        lane++;
+      end
+    end
+
+    // dequeue beats of started packets
+    for (int p = 0; p < 8; p++) begin
+      if (credit_cells[p] > 0) begin
+        deq_valid[p] = 1'b1;
+        deq_ready[p] = 1'b1;
+        credit_cells[p]--;
+      end
+    end
+
+    // new descriptors
+    for (int i = 0; i < 4; i++) begin
+      automatic int pick = $urandom_range(0, 99);
+      automatic int cells;
+      sent_valid[slot][i] = $urandom_range(0, 9) < 7;
+      sent_port[slot][i] = $urandom_range(0, 3) == 0 ? $urandom_range(0, 7) : $urandom_range(0, 2);
+      sent_class[slot][i] = $urandom_range(0, 7);
+      cells = pick < 55 ? 1 : (pick < 70 ? $urandom_range(2, 3) :
+                               (pick < 80 ? $urandom_range(4, 20) : $urandom_range(21, 72)));
+      sent_length[slot][i] = cells * 128 - $urandom_range(0, 127);
+      if (pick == 99) sent_length[slot][i] = $urandom_range(0, 1) ? 0 : 9217;
+      desc_valid[i] = sent_valid[slot][i] != 0;
+      desc_port[i*3+:3] = 3'(sent_port[slot][i]);
+      desc_class[i*3+:3] = 3'(sent_class[slot][i]);
+      desc_length[i*14+:14] = 14'(sent_length[slot][i]);
+    end
+    check(desc_ready == 4'hF, "descriptor ready in random traffic");
+    @(negedge clk);
+  endtask
+
+  task automatic test_random(input int cycles);
+    $display("test: random traffic against the decision function, %0d cycles", cycles);
+    reset_all();
+    dt_live = 1'b0;
+    for (int q = 0; q < 64; q++) packets[q].delete();
+    reports.delete();
+    for (int i = 0; i < 4; i++) pending[i].delete();
+    for (int c = 0; c < NUM_CELLS; c++) cell_used[c] = 1'b0;
+    for (int p = 0; p < 8; p++) begin
+      start_pending[p] = 0;
+      credit_cells[p] = 0;
+    end
+    for (int r = 0; r < RING; r++) for (int i = 0; i < 4; i++) sent_valid[r][i] = 0;
+    @(negedge clk);
+    csr_resv[0*17+:17] = 17'd4;
+    csr_resv[3*17+:17] = 17'd6;
+    csr_resv[6*17+:17] = 17'd2;
+    for (int k = 0; k < cycles; k++) begin
+      if (k == cycles / 2) begin
+        csr_resv[3*17+:17] = 17'd0;
+        csr_resv[5*17+:17] = 17'd8;
+      end
+      random_cycle();
+    end
+    desc_valid = '0;
+    append_valid = '0;
+    report_valid = '0;
+    start_req = '0;
+    deq_valid = '0;
+    $display("random: %0d decisions, %0d push-outs, %0d beyond, %0d from two classes or more",
+             decided, pushouts, beyond_decisions, multi_class);
+    $display(
+        "random: %0d starts, %0d empty answers, %0d reports (%0d named), %0d waits on a named head",
+        starts_granted, starts_empty, reports_sent, named_reports, named_head_waits);
+    check(decided > 1000 && pushouts > 100 && beyond_decisions > 0,
+          "random traffic reaches push-outs and beyond claims");
+    check(named_reports > 100 && named_head_waits > 0,
+          "random traffic reaches named reports and named heads");
   endtask
 
   initial begin
-    clear_stage();
-    test_plain();
-    test_malformed();
-    test_ready();
-    test_longest_port();
-    test_ties();
-    test_two_classes();
-    test_same_cycle();
-    test_start_wins();
-    test_reservation_clamp();
-    test_overshoot();
+    clear_arrivals();
+    test_surplus_reuse();
+    test_equal_ports();
+    test_start_and_claim();
+    test_beyond_window();
+    test_commit_timing();
     test_threshold();
-    $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "tb_admit failed");
+    test_random(3000);
+    idle(4);
+    $display("%0d passed, %0d failed", checks - failed, failed);
     $finish;
   end
 
