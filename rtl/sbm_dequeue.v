@@ -23,16 +23,14 @@ module sbm_dequeue #(
     output wire [             `SBM_PORTS-1:0] dq_start_req,
     output wire [`SBM_PORTS*`SBM_CLASS_W-1:0] dq_start_class,
     input  wire [             `SBM_PORTS-1:0] occ_start_grant,
+    input  wire [             `SBM_PORTS-1:0] occ_start_empty,
 
-    output wire [             `SBM_PORTS-1:0] dq_detach_valid,
-    output wire [`SBM_PORTS*`SBM_CLASS_W-1:0] dq_detach_class,
-
-    input wire [                   `SBM_PORTS-1:0] lm_detach_done,
-    input wire [                   `SBM_LEN_W-1:0] lm_detach_length,
-    input wire [`SBM_RUN_W($clog2(NUM_CELLS))-1:0] lm_detach_first,
-    input wire [            $clog2(NUM_CELLS)-1:0] lm_detach_first_cell,
-    input wire [            $clog2(NUM_CELLS)-1:0] lm_detach_last_cell,
-    input wire [`SBM_RUN_W($clog2(NUM_CELLS))-1:0] lm_detach_last,
+    input wire [`SBM_QUEUES*$clog2(NUM_CELLS)-1:0] lm_head_first_cell,
+    input wire [       `SBM_QUEUES*`SBM_LEN_W-1:0] lm_head_length,
+    input wire [ `SBM_QUEUES*`SBM_RUN_COUNT_W-1:0] lm_head_first_count,
+    input wire [`SBM_QUEUES*$clog2(NUM_CELLS)-1:0] lm_head_second_cell,
+    input wire [`SBM_QUEUES*$clog2(NUM_CELLS)-1:0] lm_head_last_cell,
+    input wire [ `SBM_QUEUES*`SBM_RUN_COUNT_W-1:0] lm_head_last_count,
 
     output wire [                              `SBM_PORTS-1:0] dq_read_valid,
     output wire [            `SBM_PORTS*$clog2(NUM_CELLS)-1:0] dq_read_addr,
@@ -50,6 +48,8 @@ module sbm_dequeue #(
   localparam FW = `SBM_FREE_W(CW);
   localparam CLASS_W = `SBM_CLASS_W;
   localparam LEN_W = `SBM_LEN_W;
+  localparam CLASSES = `SBM_CLASSES;
+  localparam COUNT_W = `SBM_RUN_COUNT_W;
 
   genvar port;
 
@@ -75,14 +75,13 @@ module sbm_dequeue #(
           .dq_start_req(dq_start_req[port]),
           .dq_start_class(dq_start_class[port*CLASS_W+:CLASS_W]),
           .occ_start_grant(occ_start_grant[port]),
-          .dq_detach_valid(dq_detach_valid[port]),
-          .dq_detach_class(dq_detach_class[port*CLASS_W+:CLASS_W]),
-          .lm_detach_done(lm_detach_done[port]),
-          .lm_detach_length(lm_detach_length),
-          .lm_detach_first(lm_detach_first),
-          .lm_detach_first_cell(lm_detach_first_cell),
-          .lm_detach_last_cell(lm_detach_last_cell),
-          .lm_detach_last(lm_detach_last),
+          .occ_start_empty(occ_start_empty[port]),
+          .lm_head_first_cell(lm_head_first_cell[port*CLASSES*CW+:CLASSES*CW]),
+          .lm_head_length(lm_head_length[port*CLASSES*LEN_W+:CLASSES*LEN_W]),
+          .lm_head_first_count(lm_head_first_count[port*CLASSES*COUNT_W+:CLASSES*COUNT_W]),
+          .lm_head_second_cell(lm_head_second_cell[port*CLASSES*CW+:CLASSES*CW]),
+          .lm_head_last_cell(lm_head_last_cell[port*CLASSES*CW+:CLASSES*CW]),
+          .lm_head_last_count(lm_head_last_count[port*CLASSES*COUNT_W+:CLASSES*COUNT_W]),
           .dq_read_valid(dq_read_valid[port]),
           .dq_read_addr(dq_read_addr[port*CW+:CW]),
           .lm_read_ready(lm_read_ready[port]),

@@ -23,22 +23,21 @@ module sbm_dequeue_port #(
     output wire                    dq_start_req,
     output wire [`SBM_CLASS_W-1:0] dq_start_class,
     input  wire                    occ_start_grant,
+    input  wire                    occ_start_empty,
 
-    output wire                    dq_detach_valid,
-    output wire [`SBM_CLASS_W-1:0] dq_detach_class,
-
-    input wire                                     lm_detach_done,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [                   `SBM_LEN_W-1:0] lm_detach_length,
-    input wire [`SBM_RUN_W($clog2(NUM_CELLS))-1:0] lm_detach_first,
-    input wire [            $clog2(NUM_CELLS)-1:0] lm_detach_first_cell,
-    input wire [            $clog2(NUM_CELLS)-1:0] lm_detach_last_cell,
-    input wire [`SBM_RUN_W($clog2(NUM_CELLS))-1:0] lm_detach_last,
+    input wire [`SBM_CLASSES*$clog2(NUM_CELLS)-1:0] lm_head_first_cell,
+    input wire [       `SBM_CLASSES*`SBM_LEN_W-1:0] lm_head_length,
+    input wire [ `SBM_CLASSES*`SBM_RUN_COUNT_W-1:0] lm_head_first_count,
+    input wire [`SBM_CLASSES*$clog2(NUM_CELLS)-1:0] lm_head_second_cell,
+    input wire [`SBM_CLASSES*$clog2(NUM_CELLS)-1:0] lm_head_last_cell,
+    input wire [ `SBM_CLASSES*`SBM_RUN_COUNT_W-1:0] lm_head_last_count,
 
     output wire                                     dq_read_valid,
     output wire [            $clog2(NUM_CELLS)-1:0] dq_read_addr,
     input  wire                                     lm_read_ready,
     input  wire                                     lm_read_valid,
+    // only count and next of a run entry are read
+    /* verilator lint_off UNUSEDSIGNAL */
     input  wire [`SBM_RUN_W($clog2(NUM_CELLS))-1:0] lm_read_data,
     /* verilator lint_on UNUSEDSIGNAL */
 
@@ -53,16 +52,21 @@ module sbm_dequeue_port #(
   localparam CLASS_W = `SBM_CLASS_W;
   localparam LEN_W = `SBM_LEN_W;
 
-  // room for the held beat, the delay line and one free at the port
-  localparam FREE_DEPTH = READ_LATENCY + 2;
+  // the first beat is loaded without waiting for room, so the free queue
+  // holds one run more than the held beat, the delay line and one free,
+  // and a request waits until that run has room
+  localparam FREE_ROOM = READ_LATENCY + 2;
+  localparam FREE_DEPTH = FREE_ROOM + 1;
   localparam OWED_W = $clog2(FREE_DEPTH + 1);
   localparam LINE_STAGES = READ_LATENCY - 1;
 
-  localparam STATE_W = 2;
-  localparam [STATE_W-1:0] STATE_IDLE = 2'd0;
-  localparam [STATE_W-1:0] STATE_START = 2'd1;
-  localparam [STATE_W-1:0] STATE_DETACH = 2'd2;
-  localparam [STATE_W-1:0] STATE_STREAM = 2'd3;
+  localparam STATE_W = 3;
+  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
+  localparam [STATE_W-1:0] STATE_HOLD = 3'd1;
+  localparam [STATE_W-1:0] STATE_REQUEST = 3'd2;
+  localparam [STATE_W-1:0] STATE_FIRST = 3'd3;
+  localparam [STATE_W-1:0] STATE_EMPTY = 3'd4;
+  localparam [STATE_W-1:0] STATE_STREAM = 3'd5;
 
   // request and packet
   reg [STATE_W-1:0] state_reg;
@@ -73,12 +77,16 @@ module sbm_dequeue_port #(
   reg [CLASS_W-1:0] class_next;
   reg [LEN_W-1:0] length_reg;
   reg [LEN_W-1:0] length_next;
+  reg [CW-1:0] first_cell_reg;
+  reg [CW-1:0] first_cell_next;
+  reg [COUNT_W-1:0] first_count_reg;
+  reg [COUNT_W-1:0] first_count_next;
+  reg [CW-1:0] second_cell_reg;
+  reg [CW-1:0] second_cell_next;
   reg [CW-1:0] last_cell_reg;
   reg [CW-1:0] last_cell_next;
   reg [COUNT_W-1:0] last_count_reg;
   reg [COUNT_W-1:0] last_count_next;
-  reg first_pending_reg;
-  reg first_pending_next;
 
   // run being presented
   reg current_valid_reg;
@@ -148,7 +156,7 @@ module sbm_dequeue_port #(
   wire read_handshake = read_valid_reg && lm_read_ready;
   wire read_return = read_wait_reg && lm_read_valid;
   wire beat_slot = !out_valid_reg || m_deq_ready;
-  wire free_room = (owed_reg < FREE_DEPTH[OWED_W-1:0]);
+  wire free_room = (owed_reg < FREE_ROOM[OWED_W-1:0]);
   wire beat_load = (state_reg == STATE_STREAM) && current_valid_reg && beat_slot && free_room;
   wire run_done = beat_load && (current_left_reg == {COUNT_W{1'b0}});
   wire advance = following_valid_reg && (!current_valid_reg || run_done);
@@ -156,17 +164,31 @@ module sbm_dequeue_port #(
       !current_is_last_reg;
   wire fetch_is_last = (current_link_reg == last_cell_reg);
 
-  wire [COUNT_W-1:0] detach_first_count = lm_detach_first[`SBM_RUN_COUNT_LSB+:COUNT_W];
-  wire [CW-1:0] detach_first_link = lm_detach_first[`SBM_RUN_NEXT_LSB+:CW];
-  wire [COUNT_W-1:0] detach_last_count = lm_detach_last[`SBM_RUN_COUNT_LSB+:COUNT_W];
+  // first beat, two cycles after the grant
+  wire first_load = (state_reg == STATE_FIRST);
+  wire first_single = (first_cell_reg == last_cell_reg);
+  wire first_run_done = first_load && (first_count_reg == {COUNT_W{1'b0}});
+  wire second_is_last = (second_cell_reg == last_cell_reg);
+
   wire [COUNT_W-1:0] read_count = lm_read_data[`SBM_RUN_COUNT_LSB+:COUNT_W];
   wire [CW-1:0] read_link = lm_read_data[`SBM_RUN_NEXT_LSB+:CW];
 
-  // request, start and detach
+  // head registers of the requested queue
+  wire [CW-1:0] head_first_cell = lm_head_first_cell[class_reg*CW+:CW];
+  wire [LEN_W-1:0] head_length = lm_head_length[class_reg*LEN_W+:LEN_W];
+  wire [COUNT_W-1:0] head_first_count = lm_head_first_count[class_reg*COUNT_W+:COUNT_W];
+  wire [CW-1:0] head_second_cell = lm_head_second_cell[class_reg*CW+:CW];
+  wire [CW-1:0] head_last_cell = lm_head_last_cell[class_reg*CW+:CW];
+  wire [COUNT_W-1:0] head_last_count = lm_head_last_count[class_reg*COUNT_W+:COUNT_W];
+
+  // request and start
   always @(*) begin
     state_next = state_reg;
     class_next = class_reg;
     length_next = length_reg;
+    first_cell_next = first_cell_reg;
+    first_count_next = first_count_reg;
+    second_cell_next = second_cell_reg;
     last_cell_next = last_cell_reg;
     last_count_next = last_count_reg;
 
@@ -174,28 +196,31 @@ module sbm_dequeue_port #(
       STATE_IDLE: begin
         if (request_handshake) begin
           class_next = s_deq_class;
-          state_next = STATE_START;
+          state_next = STATE_HOLD;
         end
       end
-      STATE_START: begin
-        if (occ_start_grant) state_next = STATE_DETACH;
-        else state_next = STATE_STREAM;
-      end
-      STATE_DETACH: begin
-        if (lm_detach_done) begin
-          length_next = lm_detach_length;
-          last_cell_next = lm_detach_last_cell;
-          last_count_next = detach_last_count;
-          state_next = STATE_STREAM;
+      STATE_HOLD: state_next = STATE_REQUEST;
+      STATE_REQUEST: begin
+        if (occ_start_grant) begin
+          length_next = head_length;
+          first_cell_next = head_first_cell;
+          first_count_next = head_first_count;
+          second_cell_next = head_second_cell;
+          last_cell_next = head_last_cell;
+          last_count_next = head_last_count;
+          state_next = STATE_FIRST;
+        end else if (occ_start_empty) begin
+          state_next = STATE_EMPTY;
         end
       end
+      STATE_FIRST: state_next = STATE_STREAM;
+      STATE_EMPTY: state_next = STATE_STREAM;
       STATE_STREAM: begin
         if (beat_handshake && out_last_reg) state_next = STATE_IDLE;
       end
-      default: ;
+      default: state_next = STATE_IDLE;
     endcase
 
-    ready_next = init_done && (state_next == STATE_IDLE);
   end
 
   // run walk
@@ -240,7 +265,7 @@ module sbm_dequeue_port #(
       following_valid_next = 1'b0;
     end
 
-    // fetch the following run's entry; the last run's entry came with the detach
+    // fetch the following run's entry; the last run comes from the head registers
     if (fetch) begin
       ahead_next = 1'b1;
       if (fetch_is_last) begin
@@ -269,17 +294,30 @@ module sbm_dequeue_port #(
       following_is_last_next = 1'b0;
     end
 
-    // first run from the detach
-    if ((state_reg == STATE_DETACH) && lm_detach_done) begin
-      current_valid_next = 1'b1;
-      current_cell_next = lm_detach_first_cell;
-      current_left_next = detach_first_count;
-      current_first_next = lm_detach_first_cell;
-      current_count_next = detach_first_count;
-      current_link_next = detach_first_link;
-      current_is_last_next = (lm_detach_first_cell == lm_detach_last_cell);
+    // first run after its first cell, which the first beat takes
+    if (first_load) begin
+      current_valid_next = !first_run_done;
+      current_cell_next = first_cell_reg + 1'b1;
+      current_left_next = first_count_reg - 1'b1;
+      current_first_next = first_cell_reg;
+      current_count_next = first_count_reg;
+      current_link_next = second_cell_reg;
+      current_is_last_next = first_single;
       ahead_next = 1'b0;
       following_valid_next = 1'b0;
+      if (first_run_done && !first_single) begin
+        ahead_next = 1'b1;
+        if (second_is_last) begin
+          following_valid_next = 1'b1;
+          following_first_next = last_cell_reg;
+          following_count_next = last_count_reg;
+          following_link_next = {CW{1'b0}};
+          following_is_last_next = 1'b1;
+        end else begin
+          read_valid_next = 1'b1;
+          read_addr_next  = second_cell_reg;
+        end
+      end
     end
   end
 
@@ -294,11 +332,10 @@ module sbm_dequeue_port #(
     out_run_end_next = out_run_end_reg;
     out_run_first_next = out_run_first_reg;
     out_run_count_next = out_run_count_reg;
-    first_pending_next = first_pending_reg;
 
     if (beat_handshake) out_valid_next = 1'b0;
 
-    if ((state_reg == STATE_START) && !occ_start_grant) begin
+    if (state_reg == STATE_EMPTY) begin
       out_valid_next = 1'b1;
       out_cell_next = {CW{1'b0}};
       out_first_next = 1'b1;
@@ -308,24 +345,36 @@ module sbm_dequeue_port #(
       out_run_end_next = 1'b0;
     end
 
-    if ((state_reg == STATE_DETACH) && lm_detach_done) first_pending_next = 1'b1;
+    if (first_load) begin
+      out_valid_next = 1'b1;
+      out_cell_next = first_cell_reg;
+      out_first_next = 1'b1;
+      out_last_next = first_run_done && first_single;
+      out_empty_next = 1'b0;
+      out_length_next = length_reg;
+      out_run_end_next = first_run_done;
+      out_run_first_next = first_cell_reg;
+      out_run_count_next = first_count_reg;
+    end
 
     if (beat_load) begin
       out_valid_next = 1'b1;
       out_cell_next = current_cell_reg;
-      out_first_next = first_pending_reg;
+      out_first_next = 1'b0;
       out_last_next = run_done && current_is_last_reg;
       out_empty_next = 1'b0;
       out_length_next = length_reg;
       out_run_end_next = run_done;
       out_run_first_next = current_first_reg;
       out_run_count_next = current_count_reg;
-      first_pending_next = 1'b0;
     end
 
     owed_next = owed_reg;
-    if (run_done && !free_handshake) owed_next = owed_reg + 1'b1;
-    else if (!run_done && free_handshake) owed_next = owed_reg - 1'b1;
+    if ((run_done || first_run_done) && !free_handshake) owed_next = owed_reg + 1'b1;
+    else if (!(run_done || first_run_done) && free_handshake) owed_next = owed_reg - 1'b1;
+
+    // a request is taken only with room for the first beat's run
+    ready_next = init_done && (state_next == STATE_IDLE) && (owed_next <= FREE_ROOM[OWED_W-1:0]);
   end
 
   always @(posedge clk) begin
@@ -334,9 +383,11 @@ module sbm_dequeue_port #(
       ready_reg <= 1'b0;
       class_reg <= {CLASS_W{1'b0}};
       length_reg <= {LEN_W{1'b0}};
+      first_cell_reg <= {CW{1'b0}};
+      first_count_reg <= {COUNT_W{1'b0}};
+      second_cell_reg <= {CW{1'b0}};
       last_cell_reg <= {CW{1'b0}};
       last_count_reg <= {COUNT_W{1'b0}};
-      first_pending_reg <= 1'b0;
       current_valid_reg <= 1'b0;
       current_cell_reg <= {CW{1'b0}};
       current_left_reg <= {COUNT_W{1'b0}};
@@ -368,9 +419,11 @@ module sbm_dequeue_port #(
       ready_reg <= ready_next;
       class_reg <= class_next;
       length_reg <= length_next;
+      first_cell_reg <= first_cell_next;
+      first_count_reg <= first_count_next;
+      second_cell_reg <= second_cell_next;
       last_cell_reg <= last_cell_next;
       last_count_reg <= last_count_next;
-      first_pending_reg <= first_pending_next;
       current_valid_reg <= current_valid_next;
       current_cell_reg <= current_cell_next;
       current_left_reg <= current_left_next;
@@ -469,10 +522,8 @@ module sbm_dequeue_port #(
   assign m_deq_last = out_last_reg;
   assign m_deq_length = out_length_reg;
   assign m_deq_empty = out_empty_reg;
-  assign dq_start_req = (state_reg == STATE_START);
+  assign dq_start_req = (state_reg == STATE_REQUEST);
   assign dq_start_class = class_reg;
-  assign dq_detach_valid = (state_reg == STATE_DETACH);
-  assign dq_detach_class = class_reg;
   assign dq_read_valid = read_valid_reg;
   assign dq_read_addr = read_addr_reg;
   assign dq_free_valid = !free_empty;

@@ -25,7 +25,6 @@ module sbm_link_builder #(
     output wire [    `SBM_QUEUE_W-1:0] done_queue,
     output wire [      `SBM_LEN_W-1:0] done_length,
     output wire [        TICKET_W-1:0] done_ticket,
-    output wire [`SBM_PKT_CELLS_W-1:0] done_cells,
     output wire [                 1:0] done_runs,
     output wire [          CELL_W-1:0] done_first_cell,
     output wire [`SBM_RUN_COUNT_W-1:0] done_first_count,
@@ -33,9 +32,7 @@ module sbm_link_builder #(
     output wire [`SBM_RUN_COUNT_W-1:0] done_second_count,
     output wire [          CELL_W-1:0] done_third_cell,
     output wire [          CELL_W-1:0] done_last_cell,
-    output wire [`SBM_RUN_COUNT_W-1:0] done_last_count,
-    output wire [          CELL_W-1:0] done_last_prev,
-    output wire [          CELL_W-1:0] done_last_prev2
+    output wire [`SBM_RUN_COUNT_W-1:0] done_last_count
 );
 
   // run index of the open run, saturating
@@ -45,7 +42,6 @@ module sbm_link_builder #(
   localparam [INDEX_W-1:0] INDEX_LATER = 2'd2;
 
   localparam COUNT_W = `SBM_RUN_COUNT_W;
-  localparam CELLS_W = `SBM_PKT_CELLS_W;
 
   // packet in progress
   reg busy_reg;
@@ -60,7 +56,6 @@ module sbm_link_builder #(
   reg [CELL_W-1:0] second_cell_reg;
   reg [COUNT_W-1:0] second_count_reg;
   reg [CELL_W-1:0] third_cell_reg;
-  reg [CELLS_W-1:0] cells_reg;
 
   // closed run waiting for the link ram
   reg write_valid_reg;
@@ -72,7 +67,6 @@ module sbm_link_builder #(
   reg [`SBM_QUEUE_W-1:0] done_queue_reg;
   reg [`SBM_LEN_W-1:0] done_length_reg;
   reg [TICKET_W-1:0] done_ticket_reg;
-  reg [CELLS_W-1:0] done_cells_reg;
   reg [1:0] done_runs_reg;
   reg [CELL_W-1:0] done_first_cell_reg;
   reg [COUNT_W-1:0] done_first_count_reg;
@@ -81,8 +75,6 @@ module sbm_link_builder #(
   reg [CELL_W-1:0] done_third_cell_reg;
   reg [CELL_W-1:0] done_last_cell_reg;
   reg [COUNT_W-1:0] done_last_count_reg;
-  reg [CELL_W-1:0] done_last_prev_reg;
-  reg [CELL_W-1:0] done_last_prev2_reg;
 
   // cell under consideration
   wire [CELL_W-1:0] step_cell = half_reg ? beat_cell1 : beat_cell0;
@@ -110,7 +102,6 @@ module sbm_link_builder #(
   reg [ CELL_W-1:0] second_cell_next;
   reg [COUNT_W-1:0] second_count_next;
   reg [ CELL_W-1:0] third_cell_next;
-  reg [CELLS_W-1:0] cells_next;
 
   always @* begin
     open_index_next   = open_index_reg;
@@ -123,14 +114,12 @@ module sbm_link_builder #(
     second_cell_next  = second_cell_reg;
     second_count_next = second_count_reg;
     third_cell_next   = third_cell_reg;
-    cells_next        = cells_reg + 1'b1;
 
     if (!busy_reg) begin
       open_index_next = INDEX_FIRST;
       open_cell_next  = step_cell;
       open_count_next = {COUNT_W{1'b0}};
       first_cell_next = step_cell;
-      cells_next      = {{(CELLS_W - 1) {1'b0}}, 1'b1};
     end else if (extend) begin
       open_count_next = open_count_reg + 1'b1;
     end else begin
@@ -166,7 +155,6 @@ module sbm_link_builder #(
       write_valid_reg <= 1'b0;
       done_valid_reg  <= 1'b0;
       open_index_reg  <= INDEX_FIRST;
-      cells_reg       <= {CELLS_W{1'b0}};
     end else begin
       if (write_valid_reg && write_grant) write_valid_reg <= 1'b0;
       if (done_take) done_valid_reg <= 1'b0;
@@ -175,7 +163,6 @@ module sbm_link_builder #(
         half_reg       <= !beat_end;
         busy_reg       <= !packet_end;
         open_index_reg <= open_index_next;
-        cells_reg      <= cells_next;
         if (close_write) write_valid_reg <= 1'b1;
         if (packet_end) done_valid_reg <= 1'b1;
       end
@@ -204,7 +191,6 @@ module sbm_link_builder #(
         done_queue_reg        <= beat_queue;
         done_length_reg       <= beat_length;
         done_ticket_reg       <= beat_ticket;
-        done_cells_reg        <= cells_next;
         done_runs_reg         <= open_index_next + 1'b1;
         done_first_cell_reg   <= first_cell_next;
         done_first_count_reg  <= first_count_next;
@@ -213,8 +199,6 @@ module sbm_link_builder #(
         done_third_cell_reg   <= third_cell_next;
         done_last_cell_reg    <= open_cell_next;
         done_last_count_reg   <= open_count_next;
-        done_last_prev_reg    <= prev_cell_next;
-        done_last_prev2_reg   <= prev2_cell_next;
       end
     end
   end
@@ -227,7 +211,6 @@ module sbm_link_builder #(
   assign done_queue        = done_queue_reg;
   assign done_length       = done_length_reg;
   assign done_ticket       = done_ticket_reg;
-  assign done_cells        = done_cells_reg;
   assign done_runs         = done_runs_reg;
   assign done_first_cell   = done_first_cell_reg;
   assign done_first_count  = done_first_count_reg;
@@ -236,7 +219,5 @@ module sbm_link_builder #(
   assign done_third_cell   = done_third_cell_reg;
   assign done_last_cell    = done_last_cell_reg;
   assign done_last_count   = done_last_count_reg;
-  assign done_last_prev    = done_last_prev_reg;
-  assign done_last_prev2   = done_last_prev2_reg;
 
 endmodule

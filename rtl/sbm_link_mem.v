@@ -18,21 +18,18 @@ module sbm_link_mem #(
     input  wire [        23:0] tr_append_queue,
     input  wire [        55:0] tr_append_length,
 
-    output wire [ 3:0] lm_commit_valid,
-    output wire [23:0] lm_commit_queue,
-    output wire [27:0] lm_commit_cells,
+    output wire [         63:0] lm_head_valid,
+    output wire [     64*7-1:0] lm_head_cells,
+    output wire [64*CELL_W-1:0] lm_head_first_cell,
+    output wire [    64*14-1:0] lm_head_length,
+    output wire [     64*2-1:0] lm_head_first_count,
+    output wire [64*CELL_W-1:0] lm_head_second_cell,
+    output wire [64*CELL_W-1:0] lm_head_last_cell,
+    output wire [     64*2-1:0] lm_head_last_count,
 
-    output wire [    63:0] lm_head_valid,
-    output wire [64*7-1:0] lm_head_cells,
-
-    input  wire [       7:0] dq_detach_valid,
-    input  wire [      23:0] dq_detach_class,
-    output wire [       7:0] lm_detach_done,
-    output wire [      13:0] lm_detach_length,
-    output wire [ RUN_W-1:0] lm_detach_first,
-    output wire [CELL_W-1:0] lm_detach_first_cell,
-    output wire [CELL_W-1:0] lm_detach_last_cell,
-    output wire [ RUN_W-1:0] lm_detach_last,
+    input wire [ 7:0] occ_start_valid,
+    input wire [47:0] occ_start_queue,
+    input wire [63:0] po_queue_busy,
 
     input  wire [         7:0] dq_read_valid,
     input  wire [8*CELL_W-1:0] dq_read_addr,
@@ -40,28 +37,31 @@ module sbm_link_mem #(
     output wire [         7:0] lm_read_valid,
     output wire [ 8*RUN_W-1:0] lm_read_data,
 
-    input  wire              po_evict_valid,
-    input  wire [       5:0] po_evict_queue,
-    output wire              lm_evict_ready,
+    input  wire                     po_walk_valid,
+    output wire                     lm_walk_ready,
+    input  wire [              5:0] po_walk_queue,
+    input  wire [ `SBM_NAMED_W-1:0] po_walk_named,
+    input  wire [`SBM_BEYOND_W-1:0] po_walk_beyond,
+    input  wire [       CELL_W-1:0] po_walk_first,
+    input  wire [             15:0] po_walk_seq,
+    output wire                     lm_walk_done,
+
     output wire              lm_evict_run_valid,
+    input  wire              po_evict_run_ready,
     output wire [FREE_W-1:0] lm_evict_run,
-    output wire              lm_evict_run_first,
-    output wire [       6:0] lm_evict_cells
+    output wire              lm_evict_packet_valid,
+    output wire [CELL_W-1:0] lm_evict_packet_cell,
+    output wire [       6:0] lm_evict_packet_cells
 );
 
   localparam PIPES = `SBM_PIPES;
   localparam PORTS = `SBM_PORTS;
-  localparam QUEUES = `SBM_QUEUES;
   localparam QUEUE_W = `SBM_QUEUE_W;
   localparam LEN_W = `SBM_LEN_W;
-  localparam CELLS_W = `SBM_PKT_CELLS_W;
   localparam COUNT_W = `SBM_RUN_COUNT_W;
-  localparam PKT_W = `SBM_PKT_W(CELL_W);
 
-  // run entry fields
-  localparam COUNT_LSB = `SBM_RUN_COUNT_LSB;
-  localparam NEXT_LSB = `SBM_RUN_NEXT_LSB;
-  localparam PREV_LSB = `SBM_RUN_PREV_LSB(CELL_W);
+  // packet record: {seq, prev, next, second run, last run, first count, last count, length}
+  localparam REC_W = `SBM_SEQ_W + 4 * CELL_W + 2 * COUNT_W + LEN_W;
 
   // append fifo
   localparam APPEND_DEPTH = 8;
@@ -76,35 +76,20 @@ module sbm_link_mem #(
   localparam BEAT_W = BEAT_TICKET_LSB + TICKET_W;
 
   // link ram clients
-  localparam LINK_CLIENTS = 15;
+  localparam LINK_CLIENTS = 14;
   localparam LINK_BUILD = 0;
   localparam LINK_COMMIT = 4;
-  localparam LINK_DETACH = 5;
-  localparam LINK_WALK = 6;
-  localparam LINK_READ = 7;
+  localparam LINK_WALK = 5;
+  localparam LINK_READ = 6;
   localparam LINK_INDEX_W = 4;
-
-  // packet ram clients
-  localparam RECORD_CLIENTS = 2;
-  localparam RECORD_COMMIT = 0;
-  localparam RECORD_DETACH = 1;
 
   integer i;
 
-  // per-queue state
-
-  reg  [QUEUES-1:0] head_valid_reg;
-  reg  [ CELLS_W-1:0] head_cells_reg[0:QUEUES-1];
-  reg  [  CELL_W-1:0] head_cell_reg[0:QUEUES-1];
-  reg  [   RUN_W-1:0] head_entry_reg[0:QUEUES-1];
-  reg  [  CELL_W-1:0] tail_cell_reg[0:QUEUES-1];
-  reg  [   RUN_W-1:0] tail_entry_reg[0:QUEUES-1];
-
   // append fifos and commit tickets
 
-  reg  [TICKET_W-1:0] ticket_issue_reg;
-  reg  [PIPES*TICKET_W-1:0] beat_ticket;
-  reg  [TICKET_W-1:0] ticket_offset;
+  reg [TICKET_W-1:0] ticket_issue_reg;
+  reg [PIPES*TICKET_W-1:0] beat_ticket;
+  reg [TICKET_W-1:0] ticket_offset;
 
   wire [PIPES-1:0] last_beat = tr_append_valid & tr_append_last;
 
@@ -140,7 +125,6 @@ module sbm_link_mem #(
   wire [ PIPES*QUEUE_W-1:0] done_queue;
   wire [   PIPES*LEN_W-1:0] done_length;
   wire [PIPES*TICKET_W-1:0] done_ticket;
-  wire [ PIPES*CELLS_W-1:0] done_cells;
   wire [       PIPES*2-1:0] done_runs;
   wire [  PIPES*CELL_W-1:0] done_first_cell;
   wire [ PIPES*COUNT_W-1:0] done_first_count;
@@ -149,8 +133,6 @@ module sbm_link_mem #(
   wire [  PIPES*CELL_W-1:0] done_third_cell;
   wire [  PIPES*CELL_W-1:0] done_last_cell;
   wire [ PIPES*COUNT_W-1:0] done_last_count;
-  wire [  PIPES*CELL_W-1:0] done_last_prev;
-  wire [  PIPES*CELL_W-1:0] done_last_prev2;
 
   genvar p;
   generate
@@ -212,7 +194,6 @@ module sbm_link_mem #(
           .done_queue       (done_queue[p*QUEUE_W+:QUEUE_W]),
           .done_length      (done_length[p*LEN_W+:LEN_W]),
           .done_ticket      (done_ticket[p*TICKET_W+:TICKET_W]),
-          .done_cells       (done_cells[p*CELLS_W+:CELLS_W]),
           .done_runs        (done_runs[p*2+:2]),
           .done_first_cell  (done_first_cell[p*CELL_W+:CELL_W]),
           .done_first_count (done_first_count[p*COUNT_W+:COUNT_W]),
@@ -220,44 +201,36 @@ module sbm_link_mem #(
           .done_second_count(done_second_count[p*COUNT_W+:COUNT_W]),
           .done_third_cell  (done_third_cell[p*CELL_W+:CELL_W]),
           .done_last_cell   (done_last_cell[p*CELL_W+:CELL_W]),
-          .done_last_count  (done_last_count[p*COUNT_W+:COUNT_W]),
-          .done_last_prev   (done_last_prev[p*CELL_W+:CELL_W]),
-          .done_last_prev2  (done_last_prev2[p*CELL_W+:CELL_W])
+          .done_last_count  (done_last_count[p*COUNT_W+:COUNT_W])
       );
     end
   endgenerate
 
   assign lm_append_ready = ~fifo_full;
 
-  // rams and their arbiters
+  // link ram: queue-state engines first, shared clients every other round
 
   wire [LINK_CLIENTS-1:0] link_grant;
-  reg  [       PORTS-1:0] link_return_reg;
-  reg  [LINK_INDEX_W-1:0] link_index;
-  reg                     link_write;
-  reg  [      CELL_W-1:0] link_addr;
-  reg  [       RUN_W-1:0] link_write_data;
-  wire [       RUN_W-1:0] link_read_data;
+  reg [PORTS-1:0] link_return_reg;
+  reg [LINK_INDEX_W-1:0] link_index;
+  reg link_write;
+  reg [CELL_W-1:0] link_addr;
+  reg [RUN_W-1:0] link_write_data;
+  wire [RUN_W-1:0] link_read_data;
 
-  wire                    commit_link_request;
-  wire [      CELL_W-1:0] commit_link_addr;
-  wire [       RUN_W-1:0] commit_link_data;
-  wire                    detach_link_request;
-  wire [      CELL_W-1:0] detach_link_addr;
-  wire                    walk_link_request;
-  wire [      CELL_W-1:0] walk_link_addr;
+  wire commit_link_request;
+  wire [CELL_W-1:0] commit_link_addr;
+  wire [RUN_W-1:0] commit_link_data;
+  wire walk_link_request;
+  wire [CELL_W-1:0] walk_link_addr;
 
-  // queue-state engines and the shared clients take turns when both ask, so
   // a commit is not queued behind twelve run writers and dequeue readers,
   // and a dequeue read still waits for at most two rounds of the others
   wire urgent_commit = commit_link_request;
   wire urgent_walk = walk_link_request && !urgent_commit;
-  wire urgent_detach = detach_link_request && !urgent_commit && !urgent_walk;
-  wire [LINK_CLIENTS-1:0] urgent_grant = {
-    {PORTS{1'b0}}, urgent_walk, urgent_detach, urgent_commit, {PIPES{1'b0}}
-  };
-  wire urgent = urgent_commit || urgent_walk || urgent_detach;
-  wire [LINK_CLIENTS-1:0] shared_request = {dq_read_valid, 3'b000, build_write_valid};
+  wire [LINK_CLIENTS-1:0] urgent_grant = {{PORTS{1'b0}}, urgent_walk, urgent_commit, {PIPES{1'b0}}};
+  wire urgent = urgent_commit || urgent_walk;
+  wire [LINK_CLIENTS-1:0] shared_request = {dq_read_valid, 2'b00, build_write_valid};
   wire shared = |shared_request;
   reg shared_turn_reg;
   wire urgent_wins = urgent && !(shared && shared_turn_reg);
@@ -307,8 +280,6 @@ module sbm_link_mem #(
       link_write      = 1'b1;
       link_addr       = commit_link_addr;
       link_write_data = commit_link_data;
-    end else if (link_index == LINK_DETACH) begin
-      link_addr = detach_link_addr;
     end else if (link_index == LINK_WALK) begin
       link_addr = walk_link_addr;
     end else begin
@@ -341,102 +312,21 @@ module sbm_link_mem #(
   assign lm_read_valid = link_return_reg;
   assign lm_read_data = {PORTS{link_read_data}};
 
-  wire                      commit_record_request;
-  wire [        CELL_W-1:0] commit_record_addr;
-  wire [         PKT_W-1:0] commit_record_data;
-  wire                      detach_record_request;
-  wire [        CELL_W-1:0] detach_record_addr;
-  wire [RECORD_CLIENTS-1:0] record_grant;
-  wire [         PKT_W-1:0] record_read_data;
-
-  sbm_link_arbiter #(
-      .CLIENTS(RECORD_CLIENTS)
-  ) u_record_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request({detach_record_request, commit_record_request}),
-      .grant  (record_grant)
-  );
-
-  sbm_ram_sp #(
-      .WIDTH(PKT_W),
-      .DEPTH(NUM_CELLS)
-  ) u_record_ram (
-      .clk       (clk),
-      .enable    (|record_grant),
-      .write     (record_grant[RECORD_COMMIT]),
-      .addr      (record_grant[RECORD_COMMIT] ? commit_record_addr : detach_record_addr),
-      .write_data(commit_record_data),
-      .read_data (record_read_data)
-  );
-
-  // queue locks
-  wire commit_busy;
-  wire [QUEUE_W-1:0] commit_queue;
-  wire detach_busy;
-  wire [QUEUE_W-1:0] detach_queue;
-  wire walk_busy;
-  wire [QUEUE_W-1:0] walk_queue;
-
-  wire [QUEUES-1:0] one_queue = {{(QUEUES - 1) {1'b0}}, 1'b1};
-  wire [QUEUES-1:0] locked = ({QUEUES{commit_busy}} & (one_queue << commit_queue)) |
-      ({QUEUES{detach_busy}} & (one_queue << detach_queue)) |
-      ({QUEUES{walk_busy}} & (one_queue << walk_queue));
-
-  // detach requests, one port at a time
-  reg [PORTS-1:0] detach_request;
-  reg [PORTS*QUEUE_W-1:0] detach_port_queue;
-  wire [PORTS-1:0] detach_grant;
-  wire [PORTS-1:0] detach_done;
-  reg [QUEUE_W-1:0] detach_pick_queue;
-  reg [`SBM_PORT_W-1:0] detach_pick_port;
-
-  // a port whose done pulse is showing still holds its valid
-  always @* begin
-    for (i = 0; i < PORTS; i = i + 1) begin
-      detach_port_queue[i*QUEUE_W+:QUEUE_W] = {
-        i[`SBM_PORT_W-1:0], dq_detach_class[i*`SBM_CLASS_W+:`SBM_CLASS_W]
-      };
-      detach_request[i] = dq_detach_valid[i] && !detach_done[i] && !detach_busy &&
-          !locked[detach_port_queue[i*QUEUE_W+:QUEUE_W]];
-    end
-  end
-
-  sbm_link_arbiter #(
-      .CLIENTS(PORTS)
-  ) u_detach_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(detach_request),
-      .grant  (detach_grant)
-  );
-
-  always @* begin
-    detach_pick_queue = {QUEUE_W{1'b0}};
-    detach_pick_port  = {`SBM_PORT_W{1'b0}};
-    for (i = 0; i < PORTS; i = i + 1) begin
-      if (detach_grant[i]) begin
-        detach_pick_queue = detach_port_queue[i*QUEUE_W+:QUEUE_W];
-        detach_pick_port  = i[`SBM_PORT_W-1:0];
-      end
-    end
-  end
-
-  wire                   detach_start = |detach_grant;
-
-  // commit candidate: the next ticket, with its run entries already written
+  // commits in ticket order: the next ticket, with its run entries already written
+  wire                   splice;
   reg  [   TICKET_W-1:0] commit_ticket_reg;
+  wire [   TICKET_W-1:0] commit_ticket_next = commit_ticket_reg + {{(TICKET_W - 1) {1'b0}}, splice};
   reg  [      PIPES-1:0] commit_match;
   reg  [    QUEUE_W-1:0] commit_pick_queue;
   reg  [`SBM_PIPE_W-1:0] commit_pick_pipe;
-  wire                   commit_apply;
+  wire                   commit_busy;
 
   always @* begin
     commit_pick_queue = {QUEUE_W{1'b0}};
     commit_pick_pipe  = {`SBM_PIPE_W{1'b0}};
     for (i = 0; i < PIPES; i = i + 1) begin
       commit_match[i] = done_valid[i] && !build_write_valid[i] &&
-          (done_ticket[i*TICKET_W+:TICKET_W] == commit_ticket_reg);
+          (done_ticket[i*TICKET_W+:TICKET_W] == commit_ticket_next);
       if (commit_match[i]) begin
         commit_pick_queue = done_queue[i*QUEUE_W+:QUEUE_W];
         commit_pick_pipe  = i[`SBM_PIPE_W-1:0];
@@ -447,246 +337,188 @@ module sbm_link_mem #(
   always @(posedge clk) begin
     if (!rst_n) begin
       commit_ticket_reg <= {TICKET_W{1'b0}};
-    end else if (commit_apply) begin
-      commit_ticket_reg <= commit_ticket_reg + 1'b1;
+    end else begin
+      commit_ticket_reg <= commit_ticket_next;
     end
   end
 
-  wire commit_taken = detach_start && (detach_pick_queue == commit_pick_queue);
-  wire walk_taken = detach_start && (detach_pick_queue == po_evict_queue);
-  wire commit_free = !locked[commit_pick_queue] && !commit_taken;
-  wire walk_free = !locked[po_evict_queue] && !walk_taken;
-  wire commit_want = (|commit_match) && !commit_busy && commit_free;
-  wire walk_want = po_evict_valid && !walk_busy && head_valid_reg[po_evict_queue] && walk_free;
+  // the next packet starts in the cycle the previous one is spliced
+  wire commit_start = (|commit_match) && (!commit_busy || splice);
 
-  // a commit and a walk meeting on one free queue take turns
-  reg  walk_first_reg;
-  wire meet = commit_want && walk_want && (commit_pick_queue == po_evict_queue);
-  wire commit_start = commit_want && !(meet && walk_first_reg);
-  wire walk_start = walk_want && !(meet && !walk_first_reg);
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      walk_first_reg <= 1'b0;
-    end else if (meet) begin
-      walk_first_reg <= !walk_first_reg;
-    end
-  end
-
-  assign lm_evict_ready = walk_start;
   assign done_take = commit_start ? ({{(PIPES - 1) {1'b0}}, 1'b1} << commit_pick_pipe) :
       {PIPES{1'b0}};
 
-  // commit engine
-  wire               commit_apply_empty;
-  wire               commit_apply_single;
-  wire [  LEN_W-1:0] commit_apply_length;
-  wire [ CELL_W-1:0] commit_apply_first_cell;
-  wire [  RUN_W-1:0] commit_apply_first_entry;
-  wire [  RUN_W-1:0] commit_apply_head_entry;
-  wire [ CELL_W-1:0] commit_apply_last_cell;
-  wire [  RUN_W-1:0] commit_apply_last_entry;
-  wire [CELLS_W-1:0] commit_out_cells;
-  wire [QUEUE_W-1:0] commit_out_queue;
+  wire [QUEUE_W-1:0] splice_queue;
+  wire [ CELL_W-1:0] splice_first_cell;
+  wire [ CELL_W-1:0] splice_second_cell;
+  wire [ CELL_W-1:0] splice_last_cell;
+  wire [COUNT_W-1:0] splice_first_count;
+  wire [COUNT_W-1:0] splice_last_count;
+  wire [  LEN_W-1:0] splice_length;
 
   sbm_link_commit #(
       .CELL_W(CELL_W),
       .RUN_W (RUN_W)
   ) u_commit (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (commit_start),
-      .start_pipe       (commit_pick_pipe),
-      .start_queue      (commit_pick_queue),
-      .start_empty      (!head_valid_reg[commit_pick_queue]),
-      .start_single     (head_cell_reg[commit_pick_queue] == tail_cell_reg[commit_pick_queue]),
-      .start_tail_cell  (tail_cell_reg[commit_pick_queue]),
-      .start_tail_prevs (tail_entry_reg[commit_pick_queue][RUN_W-1:NEXT_LSB+CELL_W]),
-      .start_tail_low   (tail_entry_reg[commit_pick_queue][NEXT_LSB-1:0]),
-      .start_head_prevs (head_entry_reg[commit_pick_queue][RUN_W-1:NEXT_LSB+CELL_W]),
-      .start_head_low   (head_entry_reg[commit_pick_queue][NEXT_LSB-1:0]),
-      .packet_length    (done_length[commit_pick_pipe*LEN_W+:LEN_W]),
-      .packet_cells     (done_cells[commit_pick_pipe*CELLS_W+:CELLS_W]),
-      .packet_runs      (done_runs[commit_pick_pipe*2+:2]),
-      .first_cell       (done_first_cell[commit_pick_pipe*CELL_W+:CELL_W]),
-      .first_count      (done_first_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
-      .second_cell      (done_second_cell[commit_pick_pipe*CELL_W+:CELL_W]),
-      .second_count     (done_second_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
-      .third_cell       (done_third_cell[commit_pick_pipe*CELL_W+:CELL_W]),
-      .last_cell        (done_last_cell[commit_pick_pipe*CELL_W+:CELL_W]),
-      .last_count       (done_last_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
-      .last_prev        (done_last_prev[commit_pick_pipe*CELL_W+:CELL_W]),
-      .last_prev2       (done_last_prev2[commit_pick_pipe*CELL_W+:CELL_W]),
-      .busy             (commit_busy),
-      .queue            (commit_queue),
-      .record_request   (commit_record_request),
-      .record_grant     (record_grant[RECORD_COMMIT]),
-      .record_addr      (commit_record_addr),
-      .record_data      (commit_record_data),
-      .link_request     (commit_link_request),
-      .link_grant       (link_grant[LINK_COMMIT]),
-      .link_addr        (commit_link_addr),
-      .link_data        (commit_link_data),
-      .apply            (commit_apply),
-      .apply_empty      (commit_apply_empty),
-      .apply_single     (commit_apply_single),
-      .apply_length     (commit_apply_length),
-      .apply_first_cell (commit_apply_first_cell),
-      .apply_first_entry(commit_apply_first_entry),
-      .apply_head_entry (commit_apply_head_entry),
-      .apply_last_cell  (commit_apply_last_cell),
-      .apply_last_entry (commit_apply_last_entry),
-      .commit_valid     (lm_commit_valid),
-      .commit_queue     (commit_out_queue),
-      .commit_cells     (commit_out_cells)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .start             (commit_start),
+      .start_queue       (commit_pick_queue),
+      .packet_length     (done_length[commit_pick_pipe*LEN_W+:LEN_W]),
+      .packet_runs       (done_runs[commit_pick_pipe*2+:2]),
+      .first_cell        (done_first_cell[commit_pick_pipe*CELL_W+:CELL_W]),
+      .first_count       (done_first_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
+      .second_cell       (done_second_cell[commit_pick_pipe*CELL_W+:CELL_W]),
+      .second_count      (done_second_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
+      .third_cell        (done_third_cell[commit_pick_pipe*CELL_W+:CELL_W]),
+      .last_cell         (done_last_cell[commit_pick_pipe*CELL_W+:CELL_W]),
+      .last_count        (done_last_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
+      .busy              (commit_busy),
+      .link_request      (commit_link_request),
+      .link_grant        (link_grant[LINK_COMMIT]),
+      .link_addr         (commit_link_addr),
+      .link_data         (commit_link_data),
+      .splice            (splice),
+      .splice_queue      (splice_queue),
+      .splice_first_cell (splice_first_cell),
+      .splice_second_cell(splice_second_cell),
+      .splice_last_cell  (splice_last_cell),
+      .splice_first_count(splice_first_count),
+      .splice_last_count (splice_last_count),
+      .splice_length     (splice_length)
   );
-
-  generate
-    for (p = 0; p < PIPES; p = p + 1) begin : g_commit_out
-      assign lm_commit_queue[p*QUEUE_W+:QUEUE_W] = commit_out_queue;
-      assign lm_commit_cells[p*CELLS_W+:CELLS_W] = commit_out_cells;
-    end
-  endgenerate
-
-  // detach engine
-  wire              detach_apply;
-  wire              detach_apply_empty;
-  wire [CELL_W-1:0] detach_apply_head_cell;
-  wire [ RUN_W-1:0] detach_apply_head_entry;
-  wire [ LEN_W-1:0] detach_apply_head_length;
-
-  sbm_link_detach #(
-      .CELL_W(CELL_W),
-      .RUN_W (RUN_W)
-  ) u_detach (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .start            (detach_start),
-      .start_port       (detach_pick_port),
-      .start_queue      (detach_pick_queue),
-      .start_head_cell  (head_cell_reg[detach_pick_queue]),
-      .start_head_entry (head_entry_reg[detach_pick_queue]),
-      .start_tail_cell  (tail_cell_reg[detach_pick_queue]),
-      .start_tail_entry (tail_entry_reg[detach_pick_queue]),
-      .busy             (detach_busy),
-      .queue            (detach_queue),
-      .record_request   (detach_record_request),
-      .record_grant     (record_grant[RECORD_DETACH]),
-      .record_addr      (detach_record_addr),
-      .record_data      (record_read_data),
-      .link_request     (detach_link_request),
-      .link_grant       (link_grant[LINK_DETACH]),
-      .link_addr        (detach_link_addr),
-      .link_data        (link_read_data),
-      .apply            (detach_apply),
-      .apply_empty      (detach_apply_empty),
-      .apply_head_cell  (detach_apply_head_cell),
-      .apply_head_entry (detach_apply_head_entry),
-      .apply_head_length(detach_apply_head_length),
-      .done             (detach_done),
-      .done_length      (lm_detach_length),
-      .done_first       (lm_detach_first),
-      .done_first_cell  (lm_detach_first_cell),
-      .done_last_cell   (lm_detach_last_cell),
-      .done_last        (lm_detach_last)
-  );
-
-  assign lm_detach_done = detach_done;
 
   // eviction walk
-  wire              walk_apply;
-  wire              walk_apply_empty;
-  wire [CELL_W-1:0] walk_apply_tail_cell;
-  wire [ RUN_W-1:0] walk_apply_tail_entry;
+  wire [   QUEUE_W-1:0] walk_queue;
+  wire                  walk_present;
+  wire [    CELL_W-1:0] walk_head_cell;
+  wire [     REC_W-1:0] walk_head_record;
+  wire [    CELL_W-1:0] walk_tail_cell;
+  wire [     REC_W-1:0] walk_tail_record;
+  wire [`SBM_SEQ_W-1:0] walk_splice_seq;
+  wire                  walk_detach_busy;
+  wire                  snoop_valid;
+  wire [   QUEUE_W-1:0] snoop_queue;
+  wire [    CELL_W-1:0] snoop_old_tail;
+  wire [    CELL_W-1:0] snoop_cell;
+  wire                  walk_record_request;
+  wire [    CELL_W-1:0] walk_record_addr;
+  wire                  walk_record_grant;
+  wire [     REC_W-1:0] record_read_data;
+  wire                  unlink;
+  wire                  unlink_pred_valid;
+  wire [    CELL_W-1:0] unlink_pred_cell;
+  wire [     REC_W-1:0] unlink_pred_record;
+  wire                  unlink_succ_valid;
+  wire [    CELL_W-1:0] unlink_succ_cell;
+  wire [     REC_W-1:0] unlink_succ_record;
+  // the busy flag is watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire                  walk_busy;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   sbm_link_walk #(
       .CELL_W(CELL_W),
       .RUN_W (RUN_W),
-      .FREE_W(FREE_W)
+      .FREE_W(FREE_W),
+      .REC_W (REC_W)
   ) u_walk (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .start           (walk_start),
-      .start_queue     (po_evict_queue),
-      .start_head_cell (head_cell_reg[po_evict_queue]),
-      .start_tail_cell (tail_cell_reg[po_evict_queue]),
-      .start_tail_prev (tail_entry_reg[po_evict_queue][PREV_LSB+:CELL_W]),
-      .start_tail_count(tail_entry_reg[po_evict_queue][COUNT_LSB+:COUNT_W]),
-      .busy            (walk_busy),
-      .queue           (walk_queue),
-      .link_request    (walk_link_request),
-      .link_grant      (link_grant[LINK_WALK]),
-      .link_addr       (walk_link_addr),
-      .link_data       (link_read_data),
-      .apply           (walk_apply),
-      .apply_empty     (walk_apply_empty),
-      .apply_tail_cell (walk_apply_tail_cell),
-      .apply_tail_entry(walk_apply_tail_entry),
-      .run_valid       (lm_evict_run_valid),
-      .run             (lm_evict_run),
-      .run_first       (lm_evict_run_first),
-      .run_cells       (lm_evict_cells)
+      .clk               (clk),
+      .rst_n             (rst_n),
+      .command_valid     (po_walk_valid),
+      .command_ready     (lm_walk_ready),
+      .command_queue     (po_walk_queue),
+      .command_named     (po_walk_named),
+      .command_beyond    (po_walk_beyond),
+      .command_first     (po_walk_first),
+      .command_seq       (po_walk_seq),
+      .queue             (walk_queue),
+      .busy              (walk_busy),
+      .present           (walk_present),
+      .head_cell         (walk_head_cell),
+      .head_record       (walk_head_record),
+      .tail_cell         (walk_tail_cell),
+      .tail_record       (walk_tail_record),
+      .splice_seq        (walk_splice_seq),
+      .detach_busy       (walk_detach_busy),
+      .snoop_valid       (snoop_valid),
+      .snoop_queue       (snoop_queue),
+      .snoop_old_tail    (snoop_old_tail),
+      .snoop_cell        (snoop_cell),
+      .record_request    (walk_record_request),
+      .record_addr       (walk_record_addr),
+      .record_grant      (walk_record_grant),
+      .record_data       (record_read_data),
+      .link_request      (walk_link_request),
+      .link_addr         (walk_link_addr),
+      .link_grant        (link_grant[LINK_WALK]),
+      .link_data         (link_read_data),
+      .run_valid         (lm_evict_run_valid),
+      .run_ready         (po_evict_run_ready),
+      .run               (lm_evict_run),
+      .packet_valid      (lm_evict_packet_valid),
+      .packet_cell       (lm_evict_packet_cell),
+      .packet_cells      (lm_evict_packet_cells),
+      .unlink            (unlink),
+      .unlink_pred_valid (unlink_pred_valid),
+      .unlink_pred_cell  (unlink_pred_cell),
+      .unlink_pred_record(unlink_pred_record),
+      .unlink_succ_valid (unlink_succ_valid),
+      .unlink_succ_cell  (unlink_succ_cell),
+      .unlink_succ_record(unlink_succ_record)
   );
 
-  // head packet length in cells
-  function [CELLS_W-1:0] length_cells;
-    input [LEN_W-1:0] length;
-    begin
-      length_cells = length[LEN_W-1:`SBM_CELL_SHIFT] +
-          {{(CELLS_W - 1) {1'b0}}, |length[`SBM_CELL_SHIFT-1:0]};
-    end
-  endfunction
+  assign lm_walk_done = unlink;
 
-  // queue register updates: head advance, unlink, splice
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      head_valid_reg <= {QUEUES{1'b0}};
-      for (i = 0; i < QUEUES; i = i + 1) head_cells_reg[i] <= {CELLS_W{1'b0}};
-    end else begin
-      if (detach_apply) begin
-        head_valid_reg[detach_queue] <= !detach_apply_empty;
-        head_cells_reg[detach_queue] <= detach_apply_empty ? {CELLS_W{1'b0}} : length_cells(
-            detach_apply_head_length
-        );
-      end
-      if (walk_apply && walk_apply_empty) begin
-        head_valid_reg[walk_queue] <= 1'b0;
-        head_cells_reg[walk_queue] <= {CELLS_W{1'b0}};
-      end
-      if (commit_apply && commit_apply_empty) begin
-        head_valid_reg[commit_queue] <= 1'b1;
-        head_cells_reg[commit_queue] <= length_cells(commit_apply_length);
-      end
-    end
-  end
-
-  always @(posedge clk) begin
-    if (detach_apply && !detach_apply_empty) begin
-      head_cell_reg[detach_queue]  <= detach_apply_head_cell;
-      head_entry_reg[detach_queue] <= detach_apply_head_entry;
-    end
-    if (walk_apply && !walk_apply_empty) begin
-      tail_cell_reg[walk_queue]  <= walk_apply_tail_cell;
-      tail_entry_reg[walk_queue] <= walk_apply_tail_entry;
-    end
-    if (commit_apply) begin
-      tail_cell_reg[commit_queue]  <= commit_apply_last_cell;
-      tail_entry_reg[commit_queue] <= commit_apply_last_entry;
-      if (commit_apply_empty) begin
-        head_cell_reg[commit_queue]  <= commit_apply_first_cell;
-        head_entry_reg[commit_queue] <= commit_apply_first_entry;
-      end else if (commit_apply_single) begin
-        head_entry_reg[commit_queue] <= commit_apply_head_entry;
-      end
-    end
-  end
-
-  generate
-    for (p = 0; p < QUEUES; p = p + 1) begin : g_head_out
-      assign lm_head_cells[p*CELLS_W+:CELLS_W] = head_cells_reg[p];
-    end
-  endgenerate
-
-  assign lm_head_valid = head_valid_reg;
-
+  // queue heads and tails, packet records, head advance
+  sbm_link_queues #(
+      .CELL_W(CELL_W),
+      .REC_W (REC_W)
+  ) u_queues (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .occ_start_valid    (occ_start_valid),
+      .occ_start_queue    (occ_start_queue),
+      .po_queue_busy      (po_queue_busy),
+      .splice             (splice),
+      .splice_queue       (splice_queue),
+      .splice_first_cell  (splice_first_cell),
+      .splice_second_cell (splice_second_cell),
+      .splice_last_cell   (splice_last_cell),
+      .splice_first_count (splice_first_count),
+      .splice_last_count  (splice_last_count),
+      .splice_length      (splice_length),
+      .unlink             (unlink),
+      .unlink_queue       (walk_queue),
+      .unlink_pred_valid  (unlink_pred_valid),
+      .unlink_pred_cell   (unlink_pred_cell),
+      .unlink_pred_record (unlink_pred_record),
+      .unlink_succ_valid  (unlink_succ_valid),
+      .unlink_succ_cell   (unlink_succ_cell),
+      .unlink_succ_record (unlink_succ_record),
+      .walk_queue         (walk_queue),
+      .walk_present       (walk_present),
+      .walk_head_cell     (walk_head_cell),
+      .walk_head_record   (walk_head_record),
+      .walk_tail_cell     (walk_tail_cell),
+      .walk_tail_record   (walk_tail_record),
+      .walk_splice_seq    (walk_splice_seq),
+      .walk_detach_busy   (walk_detach_busy),
+      .snoop_valid        (snoop_valid),
+      .snoop_queue        (snoop_queue),
+      .snoop_old_tail     (snoop_old_tail),
+      .snoop_cell         (snoop_cell),
+      .walk_read_request  (walk_record_request),
+      .walk_read_addr     (walk_record_addr),
+      .walk_read_grant    (walk_record_grant),
+      .record_read_data   (record_read_data),
+      .lm_head_valid      (lm_head_valid),
+      .lm_head_cells      (lm_head_cells),
+      .lm_head_first_cell (lm_head_first_cell),
+      .lm_head_length     (lm_head_length),
+      .lm_head_first_count(lm_head_first_count),
+      .lm_head_second_cell(lm_head_second_cell),
+      .lm_head_last_cell  (lm_head_last_cell),
+      .lm_head_last_count (lm_head_last_count)
+  );
 endmodule

@@ -20,9 +20,9 @@ module sbm_dequeue_checker #(
     input logic dq_start_req,
     input logic [`SBM_CLASS_W-1:0] dq_start_class,
     input logic occ_start_grant,
-    input logic dq_detach_valid,
-    input logic [`SBM_CLASS_W-1:0] dq_detach_class,
-    input logic lm_detach_done,
+    input logic occ_start_empty,
+    input logic [$clog2(NUM_CELLS)-1:0] head_first_cell,
+    input logic [`SBM_LEN_W-1:0] head_length,
     input logic dq_read_valid,
     input logic [$clog2(NUM_CELLS)-1:0] dq_read_addr,
     input logic lm_read_ready,
@@ -72,13 +72,43 @@ module sbm_dequeue_checker #(
   ready_only_idle :
   assert property (@(posedge clk) disable iff (!rst_n) s_deq_ready |-> !busy);
 
-  start_one_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) dq_start_req |=> !dq_start_req);
-
-  start_after_request :
+  start_two_after_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_deq_valid && s_deq_ready |=> dq_start_req && dq_start_class == $past(
-      s_deq_class
+    s_deq_valid && s_deq_ready |=> !dq_start_req ##1 dq_start_req && dq_start_class == $past(
+      s_deq_class, 2
+  ));
+
+  start_held :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_start_req && !occ_start_grant && !occ_start_empty |=> dq_start_req && $stable(
+      dq_start_class
+  ));
+
+  start_answered :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_start_req && (occ_start_grant || occ_start_empty) |=> !dq_start_req);
+
+  answer_one_kind :
+  assert property (@(posedge clk) disable iff (!rst_n) !(occ_start_grant && occ_start_empty));
+
+  answer_requested :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    occ_start_grant || occ_start_empty |-> dq_start_req);
+
+  // the first beat is valid exactly two cycles after the answer
+  first_beat_timing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_start_req && (occ_start_grant || occ_start_empty) |=> !m_deq_valid ##1
+      m_deq_valid && m_deq_first && m_deq_empty == $past(
+      occ_start_empty, 2
+  ));
+
+  first_beat_packet :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_start_req && occ_start_grant |-> ##2 m_deq_cell == $past(
+      head_first_cell, 2
+  ) && m_deq_length == $past(
+      head_length, 2
   ));
 
   // beats
@@ -94,28 +124,8 @@ module sbm_dequeue_checker #(
     m_deq_valid && m_deq_empty |-> m_deq_first && m_deq_last && m_deq_cell == '0 &&
       m_deq_length == '0);
 
-  denial_answered_empty :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && !occ_start_grant |=> m_deq_valid && m_deq_empty);
-
   beat_inside_response :
   assert property (@(posedge clk) disable iff (!rst_n) m_deq_valid |-> busy);
-
-  // detach
-  grant_then_detach :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && occ_start_grant |=> dq_detach_valid && dq_detach_class == $past(
-      dq_start_class
-  ));
-
-  detach_held :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dq_detach_valid && !lm_detach_done |=> dq_detach_valid && $stable(
-      dq_detach_class
-  ));
-
-  detach_done_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) lm_detach_done |-> dq_detach_valid);
 
   // entry reads
   read_held :

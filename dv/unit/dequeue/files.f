@@ -3,7 +3,5 @@
 rtl/sbm_fifo.v
 rtl/sbm_dequeue_port.v
 rtl/sbm_dequeue.v
-rtl/sbm_pushout.v
 dv/checkers/sbm_dequeue_checker.sv
-dv/checkers/sbm_pushout_checker.sv
 dv/unit/dequeue/tb_dequeue.sv

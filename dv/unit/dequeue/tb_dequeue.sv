@@ -77,8 +77,7 @@ module tb_dequeue;
 
   parameter NUM_CELLS = 1024;
   parameter READ_LATENCY = 4;
-  parameter RESPONSES = 1500;
-  parameter PUSHOUT_CYCLES = 4000;
+  parameter RESPONSES = 3000;
 
   localparam CW = $clog2(NUM_CELLS);
   localparam RW = `SBM_RUN_W(CW);
@@ -86,7 +85,6 @@ module tb_dequeue;
   localparam PORTS = `SBM_PORTS;
   localparam QUEUES = `SBM_QUEUES;
   localparam LEN_W = `SBM_LEN_W;
-  localparam NW = `SBM_PKT_CELLS_W;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -108,14 +106,13 @@ module tb_dequeue;
   logic [PORTS-1:0] dq_start_req;
   logic [PORTS*3-1:0] dq_start_class;
   logic [PORTS-1:0] occ_start_grant;
-  logic [PORTS-1:0] dq_detach_valid;
-  logic [PORTS*3-1:0] dq_detach_class;
-  logic [PORTS-1:0] lm_detach_done;
-  logic [LEN_W-1:0] lm_detach_length;
-  logic [RW-1:0] lm_detach_first;
-  logic [CW-1:0] lm_detach_first_cell;
-  logic [CW-1:0] lm_detach_last_cell;
-  logic [RW-1:0] lm_detach_last;
+  logic [PORTS-1:0] occ_start_empty;
+  logic [QUEUES*CW-1:0] lm_head_first_cell;
+  logic [QUEUES*LEN_W-1:0] lm_head_length;
+  logic [QUEUES*2-1:0] lm_head_first_count;
+  logic [QUEUES*CW-1:0] lm_head_second_cell;
+  logic [QUEUES*CW-1:0] lm_head_last_cell;
+  logic [QUEUES*2-1:0] lm_head_last_count;
   logic [PORTS-1:0] dq_read_valid;
   logic [PORTS*CW-1:0] dq_read_addr;
   logic [PORTS-1:0] lm_read_ready;
@@ -145,14 +142,13 @@ module tb_dequeue;
       .dq_start_req(dq_start_req),
       .dq_start_class(dq_start_class),
       .occ_start_grant(occ_start_grant),
-      .dq_detach_valid(dq_detach_valid),
-      .dq_detach_class(dq_detach_class),
-      .lm_detach_done(lm_detach_done),
-      .lm_detach_length(lm_detach_length),
-      .lm_detach_first(lm_detach_first),
-      .lm_detach_first_cell(lm_detach_first_cell),
-      .lm_detach_last_cell(lm_detach_last_cell),
-      .lm_detach_last(lm_detach_last),
+      .occ_start_empty(occ_start_empty),
+      .lm_head_first_cell(lm_head_first_cell),
+      .lm_head_length(lm_head_length),
+      .lm_head_first_count(lm_head_first_count),
+      .lm_head_second_cell(lm_head_second_cell),
+      .lm_head_last_cell(lm_head_last_cell),
+      .lm_head_last_count(lm_head_last_count),
       .dq_read_valid(dq_read_valid),
       .dq_read_addr(dq_read_addr),
       .lm_read_ready(lm_read_ready),
@@ -163,55 +159,13 @@ module tb_dequeue;
       .fc_dq_free_ready(fc_dq_free_ready)
   );
 
-  // push-out engine
-  logic [QUEUES-1:0] adm_claim_pending;
-  logic po_evict_valid;
-  logic [5:0] po_evict_queue;
-  logic lm_evict_ready;
-  logic lm_evict_run_valid;
-  logic [FW-1:0] lm_evict_run;
-  logic lm_evict_run_first;
-  logic [NW-1:0] lm_evict_cells;
-  logic [3:0] m_evict_valid;
-  logic [23:0] m_evict_queue;
-  logic [4*CW-1:0] m_evict_cell;
-  logic [27:0] m_evict_cells;
-  logic [3:0] po_report_valid;
-  logic [23:0] po_report_queue;
-  logic [27:0] po_report_cells;
-  logic po_free_valid;
-  logic [FW-1:0] po_free_run;
-  logic fc_po_free_ready;
-
-  sbm_pushout #(
-      .NUM_CELLS(NUM_CELLS)
-  ) pushout_unit (
-      .clk(clk),
-      .rst_n(rst_n),
-      .adm_claim_pending(adm_claim_pending),
-      .po_evict_valid(po_evict_valid),
-      .po_evict_queue(po_evict_queue),
-      .lm_evict_ready(lm_evict_ready),
-      .lm_evict_run_valid(lm_evict_run_valid),
-      .lm_evict_run(lm_evict_run),
-      .lm_evict_run_first(lm_evict_run_first),
-      .lm_evict_cells(lm_evict_cells),
-      .m_evict_valid(m_evict_valid),
-      .m_evict_queue(m_evict_queue),
-      .m_evict_cell(m_evict_cell),
-      .m_evict_cells(m_evict_cells),
-      .po_report_valid(po_report_valid),
-      .po_report_queue(po_report_queue),
-      .po_report_cells(po_report_cells),
-      .po_free_valid(po_free_valid),
-      .po_free_run(po_free_run),
-      .fc_po_free_ready(fc_po_free_ready)
-  );
-
   // results
   int passed = 0;
   int failed = 0;
   longint cycle = 0;
+
+  // a broken design can fail a check every cycle, so the run ends at the failure limit
+  localparam int MAX_FAILURES = 20;
 
   function automatic void check(bit condition, string message);
     if (condition) begin
@@ -219,6 +173,10 @@ module tb_dequeue;
     end else begin
       failed++;
       $error("cycle %0d: %s", cycle, message);
+      if (failed >= MAX_FAILURES) begin
+        $display("%0d passed, %0d failed", passed, failed);
+        $fatal(1, "stopped after %0d failed checks", failed);
+      end
     end
   endfunction
 
@@ -272,10 +230,13 @@ module tb_dequeue;
   longint read_return_at[PORTS];
   logic [RW-1:0] read_data[PORTS];
   int read_run[PORTS];
-  bit detach_assigned[PORTS];
-  bit detach_busy;
-  int detach_port;
-  longint detach_at;
+  longint request_at[PORTS];
+  longint answer_at[PORTS];
+  longint first_due[PORTS];
+  int wait_min = 0;
+  int wait_max = 6;
+  int grant_rate = 85;
+  int answers_late = 0;
 
   int responses_done = 0;
   int empty_responses = 0;
@@ -306,9 +267,9 @@ module tb_dequeue;
   endfunction
 
   function automatic void drive_dequeue();
-    lm_detach_done  = '0;
     lm_read_valid   = '0;
     occ_start_grant = '0;
+    occ_start_empty = '0;
 
     // requests
     for (int port = 0; port < PORTS; port++) begin
@@ -347,55 +308,54 @@ module tb_dequeue;
       end
     end
 
-    // start grants answer in the request cycle
+    // head registers of every queue
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      lm_head_first_cell[queue*CW+:CW] = $urandom;
+      lm_head_length[queue*LEN_W+:LEN_W] = $urandom;
+      lm_head_first_count[queue*2+:2] = $urandom;
+      lm_head_second_cell[queue*CW+:CW] = $urandom;
+      lm_head_last_cell[queue*CW+:CW] = $urandom;
+      lm_head_last_count[queue*2+:2] = $urandom;
+      if (queue_store[queue].size() > 0) begin
+        sbm_packet head;
+        int runs;
+        head = queue_store[queue][0];
+        runs = head.runs();
+        lm_head_first_cell[queue*CW+:CW] = head.run_first[0];
+        lm_head_length[queue*LEN_W+:LEN_W] = head.length;
+        lm_head_first_count[queue*2+:2] = head.run_count[0] - 1;
+        if (runs > 1) lm_head_second_cell[queue*CW+:CW] = head.run_first[1];
+        lm_head_last_cell[queue*CW+:CW] = head.run_first[runs-1];
+        lm_head_last_count[queue*2+:2]  = head.run_count[runs-1] - 1;
+      end
+    end
+
+    // answers come in a cycle that occupancy chooses, here after a random wait
     for (int port = 0; port < PORTS; port++) begin
       if (dq_start_req[port]) begin
         int queue;
         queue = port * 8 + dq_start_class[port*3+:3];
         check(busy[port] && !start_seen[port], "start request outside a response");
         check(dq_start_class[port*3+:3] == request_class[port], "start class differs from request");
-        start_seen[port] = 1'b1;
-        if (queue_store[queue].size() > 0 && $urandom_range(0, 99) < 85) begin
-          occ_start_grant[port] = 1'b1;
-          response[port] = queue_store[queue].pop_front();
-          beat_index[port] = 0;
-          next_read_run[port] = 1;
-          detach_assigned[port] = 1'b0;
-        end else begin
-          expect_empty[port] = 1'b1;
+        check(
+            cycle >= request_at[port] + 2, $sformatf(
+            "port %0d start request %0d cycles after the handshake", port, cycle - request_at[port]
+            ));
+        if (cycle >= answer_at[port]) begin
+          start_seen[port] = 1'b1;
+          first_due[port]  = cycle + 2;
+          if (cycle > request_at[port] + 2) answers_late++;
+          if (queue_store[queue].size() > 0 && $urandom_range(0, 99) < grant_rate) begin
+            occ_start_grant[port] = 1'b1;
+            response[port] = queue_store[queue].pop_front();
+            beat_index[port] = 0;
+            next_read_run[port] = 1;
+          end else begin
+            occ_start_empty[port] = 1'b1;
+            expect_empty[port] = 1'b1;
+          end
         end
       end
-    end
-
-    // detach, one port at a time
-    if (!detach_busy) begin
-      for (int k = 0; k < PORTS; k++) begin
-        int port;
-        port = (int'(cycle) + k) % PORTS;
-        if (dq_detach_valid[port] && !detach_assigned[port]) begin
-          check(response[port] != null, "detach without a granted start");
-          detach_assigned[port] = 1'b1;
-          detach_busy = 1'b1;
-          detach_port = port;
-          detach_at = cycle + $urandom_range(0, 4);
-          break;
-        end
-      end
-    end
-    lm_detach_length = $urandom;
-    lm_detach_first = {$urandom, $urandom};
-    lm_detach_first_cell = $urandom;
-    lm_detach_last_cell = $urandom;
-    lm_detach_last = {$urandom, $urandom};
-    if (detach_busy && detach_at == cycle) begin
-      sbm_packet packet;
-      packet = response[detach_port];
-      lm_detach_done[detach_port] = 1'b1;
-      lm_detach_length = packet.length;
-      lm_detach_first = run_entry(packet, 0);
-      lm_detach_first_cell = packet.run_first[0];
-      lm_detach_last_cell = packet.run_first[packet.runs()-1];
-      lm_detach_last = run_entry(packet, packet.runs() - 1);
     end
   endfunction
 
@@ -410,13 +370,24 @@ module tb_dequeue;
         expect_empty[port] = 1'b0;
         response[port] = null;
         request_pending[port] = 1'b0;
+        request_at[port] = cycle;
+        answer_at[port] = cycle + 2 + $urandom_range(wait_min, wait_max);
+        first_due[port] = 0;
       end
 
-      // detach
-      if (lm_detach_done[port]) begin
-        check(dq_detach_valid[port], "detach done without detach valid");
-        check(dq_detach_class[port*3+:3] == request_class[port], "detach class differs");
-        detach_busy = 1'b0;
+      // the first beat, packet or empty, is valid exactly two cycles after the answer
+      if (busy[port] && start_seen[port] && first_due[port] != 0) begin
+        if (cycle < first_due[port]) begin
+          check(!m_deq_valid[port], $sformatf("port %0d beat before the answer's second cycle", port
+                ));
+        end else if (cycle == first_due[port]) begin
+          check(m_deq_valid[port] && m_deq_first[port], $sformatf(
+                "port %0d first beat not valid two cycles after the answer", port));
+          if (response[port] != null && m_deq_valid[port]) begin
+            check(m_deq_cell[port*CW+:CW] == response[port].cell_list[0], "first beat cell");
+          end
+          first_due[port] = 0;
+        end
       end
 
       // entry reads
@@ -493,7 +464,7 @@ module tb_dequeue;
             responses_done++;
           end
         end else begin
-          check(1'b0, "data beat before the detach");
+          check(1'b0, "data beat before the grant");
         end
       end
 
@@ -527,172 +498,6 @@ module tb_dequeue;
     end
   endfunction
 
-  // push-out environment
-
-  typedef struct {
-    int count;
-    longint event_cycle;
-  } released_t;
-
-  sbm_cell_pool po_pool;
-  sbm_packet victim_store[QUEUES][$];
-  int claim[QUEUES];
-  int queue_cells[QUEUES];
-  logic [QUEUES-1:0] pending_before;
-  bit evict_valid_before = 1'b0;
-  int last_pick = QUEUES - 1;
-  bit walk_busy = 1'b0;
-  sbm_packet walk_packet;
-  int walk_queue;
-  int walk_next_run;
-  longint walk_next_at;
-  bit event_expected = 1'b0;
-  longint event_at;
-  sbm_packet event_packet;
-  int event_queue;
-  released_t released[int];
-  int walks_done = 0;
-  int directed_order[$];
-  int observed_order[$];
-  bit po_random = 1'b0;
-  bit po_stop = 1'b0;
-  bit po_done = 1'b0;
-
-  function automatic void store_victim(int queue);
-    sbm_packet packet;
-    packet = po_pool.build(queue, random_length());
-    if (packet == null) return;
-    victim_store[queue].push_back(packet);
-    queue_cells[queue] += packet.cells;
-  endfunction
-
-  function automatic int round_robin(logic [QUEUES-1:0] pending, int last);
-    for (int k = 1; k <= QUEUES; k++) begin
-      if (pending[(last+k)%QUEUES]) return (last + k) % QUEUES;
-    end
-    return -1;
-  endfunction
-
-  function automatic void drive_pushout();
-    // the ledger is registered, so this cycle shows the reports of earlier cycles
-    for (int queue = 0; queue < QUEUES; queue++) adm_claim_pending[queue] = (claim[queue] > 0);
-
-    lm_evict_ready = ($urandom_range(0, 99) < 50);
-    fc_po_free_ready = ((cycle / 100) % 3 == 0) ? 1'b0 : ($urandom_range(0, 99) < 50);
-    lm_evict_run_valid = 1'b0;
-    lm_evict_run_first = 1'b0;
-    lm_evict_run = $urandom;
-    lm_evict_cells = $urandom;
-
-    if (walk_busy && walk_next_at <= cycle) begin
-      int run;
-      run = walk_next_run;
-      lm_evict_run_valid = 1'b1;
-      lm_evict_run = {2'(walk_packet.run_count[run] - 1), CW'(walk_packet.run_first[run])};
-      if (run == 0) begin
-        lm_evict_run_first = 1'b1;
-        lm_evict_cells = walk_packet.cells;
-      end
-    end
-
-    // random claims and victims
-    if (po_random && !po_stop) begin
-      if ($urandom_range(0, 99) < 25) store_victim($urandom_range(0, QUEUES - 1));
-      if ($urandom_range(0, 99) < 8) begin
-        int queue;
-        int room;
-        queue = $urandom_range(0, QUEUES - 1);
-        room  = queue_cells[queue] - claim[queue];
-        if (room > 0) claim[queue] += $urandom_range(1, (room < 80) ? room : 80);
-      end
-    end
-  endfunction
-
-  function automatic void observe_pushout();
-    // walk request
-    if (po_evict_valid && !evict_valid_before) begin
-      int expected;
-      expected = round_robin(pending_before, last_pick);
-      check(po_evict_queue == expected, $sformatf(
-            "walk on queue %0d, round robin gives %0d", po_evict_queue, expected));
-      last_pick = po_evict_queue;
-      observed_order.push_back(po_evict_queue);
-    end
-    if (po_evict_valid && lm_evict_ready) begin
-      int queue;
-      queue = po_evict_queue;
-      check(!walk_busy && !event_expected, "walk while another is open");
-      check(claim[queue] > 0 && victim_store[queue].size() > 0, "walk on a queue without claim");
-      if (victim_store[queue].size() > 0) begin
-        walk_busy   = 1'b1;
-        walk_packet = victim_store[queue].pop_back();
-        walk_queue  = queue;
-        queue_cells[queue] -= walk_packet.cells;
-        walk_next_run = walk_packet.runs() - 1;
-        walk_next_at  = cycle + $urandom_range(1, 3);
-      end
-    end
-
-    // streamed runs
-    if (lm_evict_run_valid) begin
-      if (walk_next_run == 0) begin
-        walk_busy = 1'b0;
-        event_expected = 1'b1;
-        event_at = cycle + 1;
-        event_packet = walk_packet;
-        event_queue = walk_queue;
-      end else begin
-        walk_next_run--;
-        walk_next_at = cycle + 1 + (($urandom_range(0, 99) < 30) ? $urandom_range(1, 3) : 0);
-      end
-    end
-
-    // event and report
-    check(m_evict_valid[3:1] == 3'b0 && po_report_valid[3:1] == 3'b0, "lanes 1 to 3 used");
-    if (m_evict_valid[0] || (event_expected && event_at == cycle)) begin
-      check(event_expected && event_at == cycle && m_evict_valid[0],
-            "event not in the cycle after the first run");
-      if (event_expected) begin
-        check(m_evict_queue[5:0] == event_queue, "event queue");
-        check(m_evict_cell[CW-1:0] == event_packet.run_first[0], "event first cell");
-        check(m_evict_cells[6:0] == event_packet.cells, "event cells");
-        check(
-            po_report_valid[0] && po_report_queue[5:0] == event_queue &&
-              po_report_cells[6:0] == event_packet.cells,
-            "report matches event");
-        claim[event_queue] -= (event_packet.cells < claim[event_queue]) ?
-            event_packet.cells : claim[event_queue];
-        for (int run = 0; run < event_packet.runs(); run++) begin
-          released_t entry;
-          entry.count = event_packet.run_count[run];
-          entry.event_cycle = cycle;
-          released[event_packet.run_first[run]] = entry;
-        end
-        event_expected = 1'b0;
-        walks_done++;
-      end
-    end
-
-    // frees
-    if (po_free_valid && fc_po_free_ready) begin
-      int first;
-      int count;
-      first = po_free_run[CW-1:0];
-      count = po_free_run[CW+:2] + 1;
-      if (!released.exists(first)) begin
-        check(1'b0, $sformatf("free of run %0d before its event", first));
-      end else begin
-        check(released[first].count == count, "free run count");
-        check(cycle > released[first].event_cycle, "free in the event cycle");
-        for (int k = 0; k < released[first].count; k++) po_pool.give_back(first + k);
-        released.delete(first);
-      end
-    end
-
-    pending_before = adm_claim_pending;
-    evict_valid_before = po_evict_valid;
-  endfunction
-
   // sequencing
 
   always @(negedge clk) begin
@@ -700,15 +505,12 @@ module tb_dequeue;
       cycle++;
       if (!deq_stop && $urandom_range(0, 99) < 30) store_packet();
       drive_dequeue();
-      drive_pushout();
       observe_dequeue();
-      observe_pushout();
     end
   end
 
   initial begin
     deq_pool = new(NUM_CELLS);
-    po_pool = new(NUM_CELLS);
     entry_valid = new[NUM_CELLS];
     entry_ram = new[NUM_CELLS];
     for (int port = 0; port < PORTS; port++) begin
@@ -717,28 +519,15 @@ module tb_dequeue;
       response[port] = null;
       read_busy[port] = 1'b0;
     end
-    for (int queue = 0; queue < QUEUES; queue++) begin
-      claim[queue] = 0;
-      queue_cells[queue] = 0;
-    end
-    detach_busy = 1'b0;
     s_deq_valid = '0;
     s_deq_class = '0;
     m_deq_ready = '0;
     occ_start_grant = '0;
-    lm_detach_done = '0;
+    occ_start_empty = '0;
     lm_read_ready = '0;
     lm_read_valid = '0;
     lm_read_data = '0;
     fc_dq_free_ready = '0;
-    adm_claim_pending = '0;
-    pending_before = '0;
-    lm_evict_ready = 1'b0;
-    lm_evict_run_valid = 1'b0;
-    lm_evict_run = '0;
-    lm_evict_run_first = 1'b0;
-    lm_evict_cells = '0;
-    fc_po_free_ready = 1'b0;
 
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
@@ -751,58 +540,19 @@ module tb_dequeue;
     init_done <= 1'b1;
   end
 
-  // directed round robin: every claimed queue needs two packets
-  initial begin
-    static int order[5] = '{0, 5, 17, 40, 63};
-    wait (rst_n);
-    repeat (3) @(negedge clk);
-    foreach (order[k]) begin
-      repeat (3) store_victim(order[k]);
-    end
-    @(negedge clk);
-    foreach (order[k]) begin
-      claim[order[k]] = victim_store[order[k]][$].cells + 1;
-      directed_order.push_back(order[k]);
-    end
-    foreach (order[k]) directed_order.push_back(order[k]);
-    while (walks_done < 10) @(negedge clk);
-    check(observed_order.size() == 10, "directed walks");
-    for (int k = 0; k < 10; k++) begin
-      check(observed_order[k] == directed_order[k], $sformatf(
-            "directed walk %0d on queue %0d, expected %0d", k, observed_order[k], directed_order[k]
-            ));
-    end
-    foreach (order[k]) check(claim[order[k]] == 0, "directed claim covered");
-    po_random = 1'b1;
-    repeat (PUSHOUT_CYCLES) @(negedge clk);
-    po_stop = 1'b1;
-    fork
-      begin
-        while (claim.sum() != 0 || walk_busy || event_expected || released.size() != 0)
-        @(negedge clk);
-        @(negedge clk);
-      end
-      begin
-        repeat (20000) @(negedge clk);
-        check(1'b0, "push-out did not drain");
-      end
-    join_any
-    disable fork;
-    check(claim.sum() == 0, "every claim covered");
-    check(released.size() == 0, "every evicted run freed");
-    begin
-      int stored;
-      stored = 0;
-      for (int queue = 0; queue < QUEUES; queue++) stored += queue_cells[queue];
-      check(po_pool.owned_count == stored, "push-out cells accounted");
-    end
-    po_done = 1'b1;
-  end
-
   initial begin
     wait (init_done);
     fork
       begin
+        // answers in the first allowed cycle, then after long waits, then mixed
+        wait_min = 0;
+        wait_max = 0;
+        while (responses_done < RESPONSES / 3) @(negedge clk);
+        wait_min = 5;
+        wait_max = 40;
+        while (responses_done < 2 * RESPONSES / 3) @(negedge clk);
+        wait_min = 0;
+        wait_max = 6;
         while (responses_done < RESPONSES) @(negedge clk);
         deq_stop = 1'b1;
         while (!ports_quiet()) @(negedge clk);
@@ -839,14 +589,16 @@ module tb_dequeue;
       check(deq_pool.owned_count == stored, "dequeue cells accounted");
       check(dq_free_valid == '0, "no extra frees");
       check(empty_responses > 0 && empty_responses < responses_done, "both response kinds seen");
+      check(answers_late > RESPONSES / 4, "answers after the first allowed cycle seen");
     end
     deq_done = 1'b1;
   end
 
   initial begin
-    wait (deq_done && po_done);
-    $display("read latency %0d, %0d cells: %0d responses (%0d empty), %0d packets, %0d walks",
-             READ_LATENCY, NUM_CELLS, responses_done, empty_responses, packets_made, walks_done);
+    wait (deq_done);
+    $display(
+        "read latency %0d, %0d cells: %0d responses (%0d empty, %0d answered late), %0d packets",
+        READ_LATENCY, NUM_CELLS, responses_done, empty_responses, answers_late, packets_made);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dequeue failed");
     $finish;

@@ -7,91 +7,179 @@ module tb_link_mem;
   localparam MAX_PACKETS = 1024;
   localparam QUEUES = 64;
 
-  logic                clk = 1'b0;
-  logic                rst_n = 1'b0;
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
 
-  logic [         3:0] lm_append_ready;
-  logic [         3:0] tr_append_valid;
-  logic [         7:0] tr_append_count;
-  logic [4*CELL_W-1:0] tr_append_cell0;
-  logic [4*CELL_W-1:0] tr_append_cell1;
-  logic [         3:0] tr_append_last;
-  logic [        23:0] tr_append_queue;
-  logic [        55:0] tr_append_length;
-  logic [         3:0] lm_commit_valid;
-  logic [        23:0] lm_commit_queue;
-  logic [        27:0] lm_commit_cells;
-  logic [        63:0] lm_head_valid;
-  logic [    64*7-1:0] lm_head_cells;
-  logic [         7:0] dq_detach_valid;
-  logic [        23:0] dq_detach_class;
-  logic [         7:0] lm_detach_done;
-  logic [        13:0] lm_detach_length;
-  logic [   RUN_W-1:0] lm_detach_first;
-  logic [  CELL_W-1:0] lm_detach_first_cell;
-  logic [  CELL_W-1:0] lm_detach_last_cell;
-  logic [   RUN_W-1:0] lm_detach_last;
-  logic [         7:0] dq_read_valid;
-  logic [8*CELL_W-1:0] dq_read_addr;
-  logic [         7:0] lm_read_ready;
-  logic [         7:0] lm_read_valid;
-  logic [ 8*RUN_W-1:0] lm_read_data;
-  logic                po_evict_valid;
-  logic [         5:0] po_evict_queue;
-  logic                lm_evict_ready;
-  logic                lm_evict_run_valid;
-  logic [  FREE_W-1:0] lm_evict_run;
-  logic                lm_evict_run_first;
-  logic [         6:0] lm_evict_cells;
+  // append side
+  logic [           3:0] lm_append_ready;
+  logic [           3:0] tr_append_valid;
+  logic [           7:0] tr_append_count;
+  logic [  4*CELL_W-1:0] tr_append_cell0;
+  logic [  4*CELL_W-1:0] tr_append_cell1;
+  logic [           3:0] tr_append_last;
+  logic [          23:0] tr_append_queue;
+  logic [          55:0] tr_append_length;
+
+  // heads and starts
+  logic [          63:0] lm_head_valid;
+  logic [      64*7-1:0] lm_head_cells;
+  logic [ 64*CELL_W-1:0] lm_head_first_cell;
+  logic [     64*14-1:0] lm_head_length;
+  logic [      64*2-1:0] lm_head_first_count;
+  logic [ 64*CELL_W-1:0] lm_head_second_cell;
+  logic [ 64*CELL_W-1:0] lm_head_last_cell;
+  logic [      64*2-1:0] lm_head_last_count;
+  logic [           7:0] occ_start_valid;
+  logic [          47:0] occ_start_queue;
+
+  // run reads
+  logic [           7:0] dq_read_valid;
+  logic [  8*CELL_W-1:0] dq_read_addr;
+  logic [           7:0] lm_read_ready;
+  logic [           7:0] lm_read_valid;
+  logic [   8*RUN_W-1:0] lm_read_data;
+
+  // claims
+  logic [           3:0] adm_claim_valid;
+  logic [          11:0] adm_claim_port;
+  logic [     4*8*5-1:0] adm_claim_named;
+  logic [     4*8*7-1:0] adm_claim_beyond;
+  logic [4*8*CELL_W-1:0] adm_claim_first;
+  logic [    4*8*16-1:0] adm_claim_seq;
+  logic                  po_claim_afull;
+
+  // engine to link memory
+  logic [          63:0] po_queue_busy;
+  logic                  po_walk_valid;
+  logic                  lm_walk_ready;
+  logic [           5:0] po_walk_queue;
+  logic [           4:0] po_walk_named;
+  logic [           6:0] po_walk_beyond;
+  logic [    CELL_W-1:0] po_walk_first;
+  logic [          15:0] po_walk_seq;
+  logic                  lm_walk_done;
+  logic                  lm_evict_run_valid;
+  logic                  po_evict_run_ready;
+  logic [    FREE_W-1:0] lm_evict_run;
+  logic                  lm_evict_packet_valid;
+  logic [    CELL_W-1:0] lm_evict_packet_cell;
+  logic [           6:0] lm_evict_packet_cells;
+
+  // events, reports, frees
+  logic [           3:0] m_evict_valid;
+  logic [          23:0] m_evict_queue;
+  logic [  4*CELL_W-1:0] m_evict_cell;
+  logic [          27:0] m_evict_cells;
+  logic [           3:0] po_report_valid;
+  logic [          23:0] po_report_queue;
+  logic [           3:0] po_report_beyond;
+  logic [          27:0] po_report_covered;
+  logic [          27:0] po_report_surplus;
+  logic                  po_free_valid;
+  logic [    FREE_W-1:0] po_free_run;
+  logic                  fc_po_free_ready;
+
+  // the engine throttles its own run buffer; the testbench adds stalls on top
+  logic                  run_stall;
+  wire                   engine_run_ready;
+
+  assign po_evict_run_ready = engine_run_ready && !run_stall;
+  wire engine_run_valid = lm_evict_run_valid && !run_stall;
 
   sbm_link_mem #(
       .NUM_CELLS(NUM_CELLS)
   ) dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .lm_append_ready     (lm_append_ready),
-      .tr_append_valid     (tr_append_valid),
-      .tr_append_count     (tr_append_count),
-      .tr_append_cell0     (tr_append_cell0),
-      .tr_append_cell1     (tr_append_cell1),
-      .tr_append_last      (tr_append_last),
-      .tr_append_queue     (tr_append_queue),
-      .tr_append_length    (tr_append_length),
-      .lm_commit_valid     (lm_commit_valid),
-      .lm_commit_queue     (lm_commit_queue),
-      .lm_commit_cells     (lm_commit_cells),
-      .lm_head_valid       (lm_head_valid),
-      .lm_head_cells       (lm_head_cells),
-      .dq_detach_valid     (dq_detach_valid),
-      .dq_detach_class     (dq_detach_class),
-      .lm_detach_done      (lm_detach_done),
-      .lm_detach_length    (lm_detach_length),
-      .lm_detach_first     (lm_detach_first),
-      .lm_detach_first_cell(lm_detach_first_cell),
-      .lm_detach_last_cell (lm_detach_last_cell),
-      .lm_detach_last      (lm_detach_last),
-      .dq_read_valid       (dq_read_valid),
-      .dq_read_addr        (dq_read_addr),
-      .lm_read_ready       (lm_read_ready),
-      .lm_read_valid       (lm_read_valid),
-      .lm_read_data        (lm_read_data),
-      .po_evict_valid      (po_evict_valid),
-      .po_evict_queue      (po_evict_queue),
-      .lm_evict_ready      (lm_evict_ready),
-      .lm_evict_run_valid  (lm_evict_run_valid),
-      .lm_evict_run        (lm_evict_run),
-      .lm_evict_run_first  (lm_evict_run_first),
-      .lm_evict_cells      (lm_evict_cells)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lm_append_ready      (lm_append_ready),
+      .tr_append_valid      (tr_append_valid),
+      .tr_append_count      (tr_append_count),
+      .tr_append_cell0      (tr_append_cell0),
+      .tr_append_cell1      (tr_append_cell1),
+      .tr_append_last       (tr_append_last),
+      .tr_append_queue      (tr_append_queue),
+      .tr_append_length     (tr_append_length),
+      .lm_head_valid        (lm_head_valid),
+      .lm_head_cells        (lm_head_cells),
+      .lm_head_first_cell   (lm_head_first_cell),
+      .lm_head_length       (lm_head_length),
+      .lm_head_first_count  (lm_head_first_count),
+      .lm_head_second_cell  (lm_head_second_cell),
+      .lm_head_last_cell    (lm_head_last_cell),
+      .lm_head_last_count   (lm_head_last_count),
+      .occ_start_valid      (occ_start_valid),
+      .occ_start_queue      (occ_start_queue),
+      .po_queue_busy        (po_queue_busy),
+      .dq_read_valid        (dq_read_valid),
+      .dq_read_addr         (dq_read_addr),
+      .lm_read_ready        (lm_read_ready),
+      .lm_read_valid        (lm_read_valid),
+      .lm_read_data         (lm_read_data),
+      .po_walk_valid        (po_walk_valid),
+      .lm_walk_ready        (lm_walk_ready),
+      .po_walk_queue        (po_walk_queue),
+      .po_walk_named        (po_walk_named),
+      .po_walk_beyond       (po_walk_beyond),
+      .po_walk_first        (po_walk_first),
+      .po_walk_seq          (po_walk_seq),
+      .lm_walk_done         (lm_walk_done),
+      .lm_evict_run_valid   (lm_evict_run_valid),
+      .po_evict_run_ready   (po_evict_run_ready),
+      .lm_evict_run         (lm_evict_run),
+      .lm_evict_packet_valid(lm_evict_packet_valid),
+      .lm_evict_packet_cell (lm_evict_packet_cell),
+      .lm_evict_packet_cells(lm_evict_packet_cells)
+  );
+
+  sbm_pushout #(
+      .NUM_CELLS(NUM_CELLS)
+  ) engine (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .adm_claim_valid      (adm_claim_valid),
+      .adm_claim_port       (adm_claim_port),
+      .adm_claim_named      (adm_claim_named),
+      .adm_claim_beyond     (adm_claim_beyond),
+      .adm_claim_first      (adm_claim_first),
+      .adm_claim_seq        (adm_claim_seq),
+      .po_claim_afull       (po_claim_afull),
+      .po_queue_busy        (po_queue_busy),
+      .po_walk_valid        (po_walk_valid),
+      .lm_walk_ready        (lm_walk_ready),
+      .po_walk_queue        (po_walk_queue),
+      .po_walk_named        (po_walk_named),
+      .po_walk_beyond       (po_walk_beyond),
+      .po_walk_first        (po_walk_first),
+      .po_walk_seq          (po_walk_seq),
+      .lm_walk_done         (lm_walk_done),
+      .lm_evict_run_valid   (engine_run_valid),
+      .po_evict_run_ready   (engine_run_ready),
+      .lm_evict_run         (lm_evict_run),
+      .lm_evict_packet_valid(lm_evict_packet_valid),
+      .lm_evict_packet_cell (lm_evict_packet_cell),
+      .lm_evict_packet_cells(lm_evict_packet_cells),
+      .m_evict_valid        (m_evict_valid),
+      .m_evict_queue        (m_evict_queue),
+      .m_evict_cell         (m_evict_cell),
+      .m_evict_cells        (m_evict_cells),
+      .po_report_valid      (po_report_valid),
+      .po_report_queue      (po_report_queue),
+      .po_report_beyond     (po_report_beyond),
+      .po_report_covered    (po_report_covered),
+      .po_report_surplus    (po_report_surplus),
+      .po_free_valid        (po_free_valid),
+      .po_free_run          (po_free_run),
+      .fc_po_free_ready     (fc_po_free_ready)
   );
 
   always #5 clk = ~clk;
 
   // results
+  longint cycle = 0;
   int passed = 0;
   int failed = 0;
 
-  // a broken design can fail a check every cycle, and the messages alone would
-  // then outlast any wall-clock limit, so the run ends at the failure limit
+  // a broken design can fail a check every cycle, so the run ends at the failure limit
   localparam int MAX_FAILURES = 20;
 
   function automatic void check(bit condition, string message);
@@ -99,7 +187,7 @@ module tb_link_mem;
       passed++;
     end else begin
       failed++;
-      $error("%0t: %s", $time, message);
+      $error("%0t (cycle %0d): %s", $time, cycle, message);
       if (failed >= MAX_FAILURES) begin
         $display("%0d passed, %0d failed", passed, failed);
         $fatal(1, "stopped after %0d failed checks", failed);
@@ -107,89 +195,97 @@ module tb_link_mem;
     end
   endfunction
 
-  // packets
+  // packet states
+  localparam ST_FREE = 0;
+  localparam ST_SENDING = 1;
+  localparam ST_SENT = 2;
+  localparam ST_SPLICED = 3;
+  localparam ST_STARTED = 4;
+  localparam ST_EVICTED = 5;
+
+  int packet_state[MAX_PACKETS];
   int packet_queue[MAX_PACKETS];
   int packet_length[MAX_PACKETS];
+  int packet_seq[MAX_PACKETS];
+  bit packet_claimed[MAX_PACKETS];
   int packet_cells[MAX_PACKETS][$];
   int run_first[MAX_PACKETS][$];
   int run_count[MAX_PACKETS][$];
-  int packet_prev[MAX_PACKETS];
-  longint packet_seq[MAX_PACKETS];
   int next_id = 0;
-  bit packet_live[MAX_PACKETS];
 
-  // free pool
+  // free pool; freed cells come back after a short delay
   bit free_cell[NUM_CELLS];
   int free_count;
-  int recent[$];
+  int returning[$];
+  int returning_at[$];
 
-  // queues and pipes
-  int model_queue[QUEUES][$];
+  // queues in commit order, spliced or not, until started or evicted
+  int queue_order[QUEUES][$];
+  int sent_count[QUEUES];
+  int spliced_count[QUEUES];
+  int commit_order[$];
+  bit beyond_open[QUEUES];
   int pipe_todo[4][$];
   int pipe_pos[4];
-  int commit_wait[4][$];
-  longint cycle = 0;
-  longint watchdog_cycles = 2_000_000;
 
-  // dequeue ports
-  localparam PORT_IDLE = 0;
-  localparam PORT_DETACH = 1;
-  localparam PORT_WALK = 2;
-  int port_state[8];
-  int port_queue[8];
+  // claims: groups of packets per walk, events in service order
+  int group_queue[$];
+  int group_size[$];
+  int group_ids[$];
+  int event_id[$];
+  int event_beyond[$];
+  int event_covered[$];
+  int event_surplus[$];
+  int evict_seen[MAX_PACKETS];
+  int freed_cells[MAX_PACKETS];
+
+  // records leave admission two cycles after the decision
+  logic [3:0] record_valid_pipe[3];
+  logic [11:0] record_port_pipe[3];
+  logic [4*8*5-1:0] record_named_pipe[3];
+  logic [4*8*7-1:0] record_beyond_pipe[3];
+  logic [4*8*CELL_W-1:0] record_first_pipe[3];
+  logic [4*8*16-1:0] record_seq_pipe[3];
+  int claims_open = 0;
+
+  // dequeue ports reading started packets
   int port_id[8];
   int port_run[8];
-  bit port_read_want[8];
   bit port_read_sent[8];
-  int port_read_addr[8];
-  logic [RUN_W-1:0] port_last_entry[8];
-  int detach_class[8];
-
-  // eviction requester
-  int evict_queue = -1;
-  bit evict_walking = 0;
-  int evict_target;
-  int evict_runs_first[$];
-  int evict_runs_count[$];
-  int evicted_packets = 0;
-  int evicted_older = 0;
-  int evicted_newer = 0;
+  bit port_read_asked[8];
 
   // knobs
   int new_rate = 0;
   int beat_rate = 80;
-  int detach_rate = 0;
-  int evict_rate = 0;
+  int start_rate = 0;
+  int claim_rate = 0;
+  int stall_rate = 0;
+  int free_rate = 80;
   int read_rate = 80;
-  int alloc_mode = -1;
   int queue_set[$] = '{0, 1, 2, 9, 17, 26, 35, 44, 53, 63};
   int committed = 0;
-  int resets = 0;
-  int detached = 0;
+  int started = 0;
+  int evicted = 0;
+  int beyond_evicted = 0;
+  int straddlers = 0;
+  int search_walks = 0;
+  int walk_waits = 0;
+  longint walk_cycles = 0;
 
-  function automatic int entry_count(logic [RUN_W-1:0] entry);
-    return entry[1:0];
-  endfunction
-  function automatic int entry_eop(logic [RUN_W-1:0] entry);
-    return entry[5:2];
-  endfunction
-  function automatic int entry_next(logic [RUN_W-1:0] entry);
-    return entry[6+:CELL_W];
-  endfunction
-  function automatic int entry_prev(logic [RUN_W-1:0] entry);
-    return entry[6+CELL_W+:CELL_W];
-  endfunction
-  function automatic int entry_prev2(logic [RUN_W-1:0] entry);
-    return entry[6+2*CELL_W+:CELL_W];
+  // cells
+  function automatic void return_cell(int slot);
+    check(!free_cell[slot], $sformatf("cell %0d returned twice", slot));
+    returning.push_back(slot);
+    returning_at.push_back(cycle + $urandom_range(1, 6));
   endfunction
 
-  // free pool
-  function automatic void release_cell(int slot);
-    check(!free_cell[slot], $sformatf("slot %0d freed twice", slot));
-    free_cell[slot] = 1'b1;
-    free_count++;
-    recent.push_back(slot);
-    if (recent.size() > 64) void'(recent.pop_front());
+  function automatic void settle_cells();
+    while (returning.size() != 0 && returning_at[0] <= cycle) begin
+      free_cell[returning[0]] = 1'b1;
+      free_count++;
+      void'(returning.pop_front());
+      void'(returning_at.pop_front());
+    end
   endfunction
 
   function automatic void take_cell(int id, int slot);
@@ -198,47 +294,31 @@ module tb_link_mem;
     packet_cells[id].push_back(slot);
   endfunction
 
-  function automatic void allocate(int id, int cells, int mode);
-    int start;
+  // mixed placement: scattered cells, contiguous chunks, newest returns first
+  function automatic void allocate(int id, int cells);
+    int start = $urandom_range(NUM_CELLS - 1);
+    int mode = $urandom_range(2);
     int slot;
-    start = $urandom_range(NUM_CELLS - 1);
-    case (mode)
-      1: begin
-        while (packet_cells[id].size() < cells) begin
-          slot = $urandom_range(NUM_CELLS - 1);
-          if (free_cell[slot]) take_cell(id, slot);
-        end
+    if (mode == 1) begin
+      for (int tries = 0; tries < 4 * NUM_CELLS && packet_cells[id].size() < cells; tries++) begin
+        slot = $urandom_range(NUM_CELLS - 1);
+        if (free_cell[slot]) take_cell(id, slot);
       end
-      2: begin
-        for (int i = recent.size() - 1; i >= 0 && packet_cells[id].size() < cells; i--) begin
-          if (free_cell[recent[i]]) take_cell(id, recent[i]);
-        end
-      end
-      3: begin
-        for (int i = 0; i < NUM_CELLS && packet_cells[id].size() < cells; i++) begin
-          slot = (start + NUM_CELLS - i) % NUM_CELLS;
-          if (free_cell[slot]) take_cell(id, slot);
-        end
-      end
-      default: ;
-    endcase
+    end
     for (int i = 0; i < NUM_CELLS && packet_cells[id].size() < cells; i++) begin
-      slot = (start + i) % NUM_CELLS;
+      slot = (mode == 2) ? (start + NUM_CELLS - i) % NUM_CELLS : (start + i) % NUM_CELLS;
       if (free_cell[slot]) take_cell(id, slot);
     end
   endfunction
 
-  // runs as the specification defines them
   function automatic void split_runs(int id);
-    int last;
+    int last = -10;
     run_first[id].delete();
     run_count[id].delete();
-    last = -10;
     for (int i = 0; i < packet_cells[id].size(); i++) begin
       int slot = packet_cells[id][i];
       if (i != 0 && slot == last + 1 && (slot % 4) != 0) begin
-        int open = run_count[id].size() - 1;
-        run_count[id][open] = run_count[id][open] + 1;
+        run_count[id][run_count[id].size()-1]++;
       end else begin
         run_first[id].push_back(slot);
         run_count[id].push_back(1);
@@ -247,17 +327,20 @@ module tb_link_mem;
     end
   endfunction
 
-  function automatic int new_packet(int pipe, int queue, int cells, int mode);
+  function automatic int new_packet(int pipe, int queue, int cells);
     int id;
-    // every live packet holds a cell, so a free id is always found
-    while (packet_live[next_id]) next_id = (next_id + 1) % MAX_PACKETS;
+    if (cells > free_count) return -1;
+    while (packet_state[next_id] != ST_FREE) next_id = (next_id + 1) % MAX_PACKETS;
     id = next_id;
     next_id = (next_id + 1) % MAX_PACKETS;
-    packet_live[id] = 1'b1;
+    packet_state[id] = ST_SENDING;
     packet_queue[id] = queue;
+    packet_claimed[id] = 1'b0;
     packet_cells[id].delete();
     packet_length[id] = (cells - 1) * 128 + $urandom_range(1, 128);
-    allocate(id, cells, mode);
+    evict_seen[id] = 0;
+    freed_cells[id] = 0;
+    allocate(id, cells);
     split_runs(id);
     pipe_todo[pipe].push_back(id);
     return id;
@@ -265,50 +348,224 @@ module tb_link_mem;
 
   function automatic int random_cells();
     int pick = $urandom_range(99);
-    if (pick < 55) return $urandom_range(1, 4);
-    if (pick < 85) return $urandom_range(5, 16);
-    return $urandom_range(17, 72);
+    if (pick < 60) return $urandom_range(1, 4);
+    if (pick < 90) return $urandom_range(5, 16);
+    return $urandom_range(17, 40);
   endfunction
 
-  // packets left in a queue once requests in progress take theirs
-  function automatic int spare(int queue);
-    int count = model_queue[queue].size();
-    if (evict_queue == queue) count--;
-    if (evict_walking && packet_queue[evict_target] == queue) count--;
-    if (port_state[queue/8] == PORT_DETACH && port_queue[queue/8] == queue) count--;
-    return count;
+  function automatic int cells_of(int id);
+    return packet_cells[id].size();
+  endfunction
+
+  // oldest packet of a queue still in the list
+  function automatic int head_of(int queue);
+    for (int i = 0; i < queue_order[queue].size(); i++) begin
+      int id = queue_order[queue][i];
+      if (packet_state[id] == ST_SPLICED) return id;
+    end
+    return -1;
+  endfunction
+
+  function automatic void drop_from_queue(int id);
+    int queue = packet_queue[id];
+    for (int i = 0; i < queue_order[queue].size(); i++) begin
+      if (queue_order[queue][i] == id) begin
+        queue_order[queue].delete(i);
+        return;
+      end
+    end
+    check(0, $sformatf("packet %0d missing from queue %0d", id, queue));
+  endfunction
+
+  // a claim on one class, as admission would decide it; returns 0 if none fits
+  function automatic bit form_claim(int queue, int seq, int named, int beyond, output int first);
+    int candidates[$];
+    int below;
+    int left;
+    first = 0;
+    for (int i = queue_order[queue].size() - 1; i >= 0; i--) begin
+      int id = queue_order[queue][i];
+      if (!packet_claimed[id] && packet_seq[id] < seq &&
+          (packet_state[id] == ST_SENT || packet_state[id] == ST_SPLICED)) begin
+        candidates.push_back(id);
+      end
+    end
+    if (named > candidates.size() || named > 16) return 0;
+    below = 0;
+    for (int i = named; i < candidates.size(); i++) below += cells_of(candidates[i]);
+    if (beyond > below || beyond > 127) return 0;
+    if (named == 0 && beyond == 0) return 0;
+
+    // named packets newest first, then whole packets until the beyond cells are covered
+    group_queue.push_back(queue);
+    group_size.push_back(0);
+    for (int i = 0; i < named; i++) begin
+      int id = candidates[i];
+      if (i == 0) first = packet_cells[id][0];
+      packet_claimed[id] = 1'b1;
+      group_ids.push_back(id);
+      group_size[group_size.size()-1]++;
+      event_id.push_back(id);
+      event_beyond.push_back(0);
+      event_covered.push_back(0);
+      event_surplus.push_back(0);
+    end
+    left = beyond;
+    for (int i = named; i < candidates.size() && left > 0; i++) begin
+      int id = candidates[i];
+      int covered = (cells_of(id) < left) ? cells_of(id) : left;
+      packet_claimed[id] = 1'b1;
+      group_ids.push_back(id);
+      group_size[group_size.size()-1]++;
+      event_id.push_back(id);
+      event_beyond.push_back(1);
+      event_covered.push_back(covered);
+      event_surplus.push_back(cells_of(id) - covered);
+      if (cells_of(id) > covered) straddlers++;
+      left -= covered;
+    end
+    if (beyond > 0) beyond_open[queue] = 1'b1;
+    if (named == 0) search_walks++;
+    return 1;
+  endfunction
+
+  // claim record fields of one arrival
+  logic [3:0] decide_valid;
+  logic [11:0] decide_port;
+  logic [4*8*5-1:0] decide_named;
+  logic [4*8*7-1:0] decide_beyond;
+  logic [4*8*CELL_W-1:0] decide_first;
+  logic [4*8*16-1:0] decide_seq;
+  int decide_count;
+
+  function automatic void decide_clear();
+    decide_valid = '0;
+    decide_port = '0;
+    decide_named = '0;
+    decide_beyond = '0;
+    decide_first = '0;
+    decide_seq = '0;
+    decide_count = 0;
+  endfunction
+
+  // one record: classes of one victim port, lowest first
+  function automatic bit decide(int port, int class0, int named0, int beyond0, int seq_back0,
+                                int class1, int named1, int beyond1, int seq_back1);
+    int pipe = decide_count;
+    bit any = 0;
+    int first;
+    int seq;
+    if (pipe >= 4) return 0;
+    for (int k = 0; k < 2; k++) begin
+      int cls = (k == 0) ? class0 : class1;
+      int named = (k == 0) ? named0 : named1;
+      int beyond = (k == 0) ? beyond0 : beyond1;
+      int back = (k == 0) ? seq_back0 : seq_back1;
+      int queue = port * 8 + cls;
+      if (cls < 0 || beyond_open[queue]) continue;
+      seq = sent_count[queue] - back;
+      if (seq < 0) seq = 0;
+      if (form_claim(queue, seq, named, beyond, first)) begin
+        any = 1;
+        decide_named[(pipe*8+cls)*5+:5] = named;
+        decide_beyond[(pipe*8+cls)*7+:7] = beyond;
+        decide_first[(pipe*8+cls)*CELL_W+:CELL_W] = first;
+        decide_seq[(pipe*8+cls)*16+:16] = seq;
+        claims_open++;
+      end
+    end
+    if (any) begin
+      decide_valid[pipe] = 1'b1;
+      decide_port[pipe*3+:3] = port;
+      decide_count++;
+    end
+    return any;
+  endfunction
+
+  // starts, as occupancy grants them: never a claimed head, which waits for its walk
+  function automatic bit can_start(int queue);
+    int id = head_of(queue);
+    return lm_head_valid[queue] && port_id[queue/8] < 0 && occ_start_valid[queue/8] == 1'b0 &&
+        !(id >= 0 && packet_claimed[id]);
+  endfunction
+
+  function automatic void start_head(int queue);
+    int port = queue / 8;
+    int id = head_of(queue);
+    int runs;
+    check(id >= 0, $sformatf("queue %0d head valid with no packet", queue));
+    if (id < 0) return;
+    check(!packet_claimed[id], $sformatf("queue %0d offers claimed packet %0d", queue, id));
+    runs = run_first[id].size();
+    check(lm_head_first_cell[queue*CELL_W+:CELL_W] == packet_cells[id][0], $sformatf(
+          "queue %0d head first cell %0d, expected %0d",
+          queue,
+          lm_head_first_cell[queue*CELL_W+:CELL_W],
+          packet_cells[id][0]
+          ));
+    check(lm_head_length[queue*14+:14] == packet_length[id], $sformatf(
+          "queue %0d head length %0d, expected %0d",
+          queue,
+          lm_head_length[queue*14+:14],
+          packet_length[id]
+          ));
+    check(lm_head_cells[queue*7+:7] == cells_of(id), $sformatf(
+          "queue %0d head cells %0d, expected %0d", queue, lm_head_cells[queue*7+:7], cells_of(id)
+          ));
+    check(lm_head_first_count[queue*2+:2] == run_count[id][0] - 1, $sformatf(
+          "queue %0d head first run count wrong", queue));
+    check(lm_head_last_cell[queue*CELL_W+:CELL_W] == run_first[id][runs-1], $sformatf(
+          "queue %0d head last run %0d, expected %0d",
+          queue,
+          lm_head_last_cell[queue*CELL_W+:CELL_W],
+          run_first[id][runs-1]
+          ));
+    check(lm_head_last_count[queue*2+:2] == run_count[id][runs-1] - 1, $sformatf(
+          "queue %0d head last run count wrong", queue));
+    if (runs > 1) begin
+      check(lm_head_second_cell[queue*CELL_W+:CELL_W] == run_first[id][1], $sformatf(
+            "queue %0d head second run %0d, expected %0d",
+            queue,
+            lm_head_second_cell[queue*CELL_W+:CELL_W],
+            run_first[id][1]
+            ));
+    end
+    occ_start_valid[port] = 1'b1;
+    occ_start_queue[port*6+:6] = queue;
+    packet_state[id] = ST_STARTED;
+    drop_from_queue(id);
+    port_id[port] = id;
+    port_run[port] = 0;
+    port_read_sent[port] = 1'b0;
+    started++;
+  endfunction
+
+  // a started packet is read run by run; the first and last come from the head registers
+  function automatic void port_finish(int port);
+    int id = port_id[port];
+    for (int i = 0; i < cells_of(id); i++) return_cell(packet_cells[id][i]);
+    packet_state[id] = ST_FREE;
+    port_id[port] = -1;
   endfunction
 
   // drive, just after the clock edge
-
   task automatic drive();
     tr_append_valid = '0;
     tr_append_last  = '0;
     for (int pipe = 0; pipe < 4; pipe++) begin
-      int cells;
-      if (pipe_todo[pipe].size() == 0 && $urandom_range(99) < new_rate && free_count > 0) begin
-        cells = random_cells();
-        if (cells > free_count) cells = free_count;
-        void'(new_packet(
-            pipe,
-            queue_set[$urandom_range(
-                queue_set.size()-1
-            )],
-            cells,
-            alloc_mode >= 0 ? alloc_mode : $urandom_range(
-                3)
-        ));
+      if (pipe_todo[pipe].size() == 0 && $urandom_range(99) < new_rate && free_count > 8) begin
+        void'(new_packet(pipe, queue_set[$urandom_range(queue_set.size()-1)], random_cells()));
       end
       if (pipe_todo[pipe].size() != 0 && lm_append_ready[pipe] && $urandom_range(
               99
           ) < beat_rate) begin
         int id = pipe_todo[pipe][0];
-        int left = packet_cells[id].size() - pipe_pos[pipe];
+        int left = cells_of(id) - pipe_pos[pipe];
         int count = (left >= 2 && $urandom_range(1)) ? 2 : 1;
         tr_append_valid[pipe] = 1'b1;
         tr_append_count[pipe*2+:2] = count;
         tr_append_cell0[pipe*CELL_W+:CELL_W] = packet_cells[id][pipe_pos[pipe]];
-        tr_append_cell1[pipe*CELL_W+:CELL_W] = count == 2 ? packet_cells[id][pipe_pos[pipe]+1] :
+        tr_append_cell1[pipe*CELL_W+:CELL_W] = (count == 2) ? packet_cells[id][pipe_pos[pipe]+1] :
             $urandom;
         tr_append_last[pipe] = (left == count);
         tr_append_queue[pipe*6+:6] = packet_queue[id];
@@ -316,559 +573,675 @@ module tb_link_mem;
       end
     end
 
+    // starts before claims in one cycle
+    occ_start_valid = '0;
     for (int port = 0; port < 8; port++) begin
-      if (port_state[port] == PORT_IDLE && $urandom_range(99) < detach_rate) begin
-        int start = $urandom_range(7);
-        for (int k = 0; k < 8; k++) begin
-          int queue = port * 8 + (start + k) % 8;
-          if (port_state[port] == PORT_IDLE && spare(queue) >= 1) begin
-            port_state[port] = PORT_DETACH;
-            port_queue[port] = queue;
-          end
-        end
-      end
-      if (port_state[port] == PORT_DETACH && detach_class[port] >= 0) begin
-        port_queue[port] = port * 8 + detach_class[port];
-      end
-      dq_detach_valid[port] = (port_state[port] == PORT_DETACH);
-      dq_detach_class[port*3+:3] = port_queue[port] % 8;
-      if (port_read_want[port] && !port_read_sent[port] && !dq_read_valid[port]) begin
-        dq_read_valid[port] = $urandom_range(99) < read_rate;
-        dq_read_addr[port*CELL_W+:CELL_W] = port_read_addr[port];
+      if ($urandom_range(99) < start_rate) begin
+        int queue = port * 8 + $urandom_range(7);
+        if (can_start(queue)) start_head(queue);
       end
     end
 
-    if (evict_queue < 0 && !evict_walking && $urandom_range(99) < evict_rate) begin
-      int queue = queue_set[$urandom_range(queue_set.size()-1)];
-      if (spare(queue) >= 1) evict_queue = queue;
+    decide_clear();
+    if (!po_claim_afull && $urandom_range(99) < claim_rate) begin
+      int records = $urandom_range(1, 4);
+      for (int r = 0; r < records; r++) begin
+        int queue = queue_set[$urandom_range(queue_set.size()-1)];
+        int cls0 = queue % 8;
+        int cls1 = (cls0 < 7 && $urandom_range(3) == 0) ? cls0 + 1 : -1;
+        int named0 = $urandom_range(0, 3);
+        int beyond0 = ($urandom_range(3) == 0) ? $urandom_range(1, 12) : 0;
+        if (named0 == 0 && beyond0 == 0) named0 = 1;
+        void'(decide(queue / 8, cls0, named0, beyond0, $urandom_range(0, 1), cls1, 1, 0, 0));
+      end
     end
-    po_evict_valid = (evict_queue >= 0);
-    if (evict_queue >= 0) po_evict_queue = evict_queue;
+    record_valid_pipe[0] = decide_valid;
+    record_port_pipe[0] = decide_port;
+    record_named_pipe[0] = decide_named;
+    record_beyond_pipe[0] = decide_beyond;
+    record_first_pipe[0] = decide_first;
+    record_seq_pipe[0] = decide_seq;
+    adm_claim_valid = record_valid_pipe[2];
+    adm_claim_port = record_port_pipe[2];
+    adm_claim_named = record_named_pipe[2];
+    adm_claim_beyond = record_beyond_pipe[2];
+    adm_claim_first = record_first_pipe[2];
+    adm_claim_seq = record_seq_pipe[2];
+
+    // reads of started packets' runs
+    for (int port = 0; port < 8; port++) begin
+      int id = port_id[port];
+      dq_read_valid[port] = port_read_asked[port];
+      if (id >= 0 && !port_read_sent[port] && !port_read_asked[port]) begin
+        if (port_run[port] >= run_first[id].size() - 1) begin
+          port_finish(port);
+        end else if ($urandom_range(99) < read_rate) begin
+          port_read_asked[port] = 1'b1;
+          dq_read_valid[port] = 1'b1;
+          dq_read_addr[port*CELL_W+:CELL_W] = run_first[id][port_run[port]];
+        end
+      end
+    end
+
+    run_stall = ($urandom_range(99) < stall_rate);
+    fc_po_free_ready = ($urandom_range(99) < free_rate);
   endtask
 
-  // observe, in the middle of the cycle
-
-  function automatic void check_entry(int id, int run, logic [RUN_W-1:0] entry, string where);
-    int last = run_first[id].size() - 1;
-    check(entry_count(entry) == run_count[id][run] - 1, $sformatf(
-          "%s: packet %0d run %0d count %0d, expected %0d",
-          where,
-          id,
-          run,
-          entry_count(
-              entry
-          ) + 1,
-          run_count[id][run]
-          ));
-    check(entry_eop(entry) == (run == last ? (1 << (run_count[id][run] - 1)) : 0), $sformatf(
-          "%s: packet %0d run %0d eop %b", where, id, run, entry_eop(entry)));
-    if (run < last) begin
-      check(entry_next(entry) == run_first[id][run+1], $sformatf(
-            "%s: packet %0d run %0d next %0d, expected %0d",
-            where,
-            id,
-            run,
-            entry_next(
-                entry
-            ),
-            run_first[id][run+1]
-            ));
-    end
-    if (run >= 1) begin
-      check(entry_prev(entry) == run_first[id][run-1], $sformatf(
-            "%s: packet %0d run %0d prev %0d", where, id, run, entry_prev(entry)));
-    end else if (packet_prev[id] >= 0) begin
-      check(entry_prev(entry) == packet_prev[id], $sformatf(
-            "%s: packet %0d first run prev %0d, expected %0d",
-            where,
-            id,
-            entry_prev(
-                entry
-            ),
-            packet_prev[id]
-            ));
-    end
-    if (run >= 2) begin
-      check(entry_prev2(entry) == run_first[id][run-2], $sformatf(
-            "%s: packet %0d run %0d prev2 %0d", where, id, run, entry_prev2(entry)));
-    end else if (run == 1 && packet_prev[id] >= 0) begin
-      check(entry_prev2(entry) == packet_prev[id], $sformatf(
-            "%s: packet %0d second run prev2 %0d", where, id, entry_prev2(entry)));
-    end
-  endfunction
-
-  function automatic void release_run(int id, int run);
-    for (int i = 0; i < run_count[id][run]; i++) release_cell(run_first[id][run] + i);
-  endfunction
-
-  // the port holds run's entry; the previous run is freed only now
-  function automatic void port_advance(int port, logic [RUN_W-1:0] entry);
-    int id = port_id[port];
-    int run = port_run[port];
-    int last = run_first[id].size() - 1;
-    check_entry(id, run, entry, $sformatf("port %0d", port));
-    if (run > 0) release_run(id, run - 1);
-    if (run == last) begin
-      release_run(id, run);
-      packet_live[id]  = 1'b0;
-      port_state[port] = PORT_IDLE;
-      detached++;
-      return;
-    end
-    port_run[port] = run + 1;
-    if (run + 1 == last) begin
-      port_advance(port, port_last_entry[port]);
-    end else begin
-      port_read_want[port] = 1'b1;
-      port_read_sent[port] = 1'b0;
-      port_read_addr[port] = entry_next(entry);
-    end
-  endfunction
-
-  function automatic void observe();
-    // commits land first
-    for (int pipe = 0; pipe < 4; pipe++) begin
-      if (lm_commit_valid[pipe]) begin
-        int id;
-        int queue;
-        check(commit_wait[pipe].size() != 0, $sformatf("pipe %0d commit with nothing pending", pipe
-              ));
-        if (commit_wait[pipe].size() != 0) begin
-          id = commit_wait[pipe].pop_front();
-          queue = packet_queue[id];
-          check(lm_commit_queue[pipe*6+:6] == queue, $sformatf(
-                "pipe %0d commit queue %0d, expected %0d", pipe, lm_commit_queue[pipe*6+:6], queue
-                ));
-          check(lm_commit_cells[pipe*7+:7] == packet_cells[id].size(), $sformatf(
-                "pipe %0d commit cells %0d, expected %0d",
-                pipe,
-                lm_commit_cells[pipe*7+:7],
-                packet_cells[id].size()
-                ));
-          for (int other = 0; other < 4; other++) begin
-            for (int k = 0; k < commit_wait[other].size(); k++) begin
-              int waiting = commit_wait[other][k];
-              check(!(packet_queue[waiting] == queue && packet_seq[waiting] < packet_seq[id]),
-                    $sformatf(
-                    "queue %0d commit of packet %0d overtakes packet %0d", queue, id, waiting));
-            end
-          end
-          if (model_queue[queue].size() != 0) begin
-            int tail = model_queue[queue][$];
-            packet_prev[id] = run_first[tail][run_first[tail].size()-1];
-          end else begin
-            packet_prev[id] = -1;
-          end
-          model_queue[queue].push_back(id);
-          committed++;
-        end
-      end
-    end
-
-    // detaches finished at the edge
-    for (int port = 0; port < 8; port++) begin
-      if (lm_detach_done[port]) begin
-        int queue = port_queue[port];
-        int id;
-        check(port_state[port] == PORT_DETACH, $sformatf("port %0d detach done unasked", port));
-        check(model_queue[queue].size() != 0, $sformatf("detach from empty queue %0d", queue));
-        if (port_state[port] == PORT_DETACH && model_queue[queue].size() != 0) begin
-          id = model_queue[queue].pop_front();
-          check(
-              lm_detach_length == packet_length[id], $sformatf(
-              "port %0d detach length %0d, expected %0d", port, lm_detach_length, packet_length[id]
-              ));
-          check(lm_detach_first_cell == packet_cells[id][0], $sformatf(
-                "port %0d detach first slot %0d, expected %0d",
-                port,
-                lm_detach_first_cell,
-                packet_cells[id][0]
-                ));
-          check(lm_detach_last_cell == run_first[id][run_first[id].size()-1], $sformatf(
-                "port %0d detach last slot %0d", port, lm_detach_last_cell));
-          check_entry(id, run_first[id].size() - 1, lm_detach_last, "detach last");
-          if (model_queue[queue].size() != 0) begin
-            int successor = run_first[model_queue[queue][0]][0];
-            check(entry_next(lm_detach_last) == successor, $sformatf(
-                  "port %0d last run next %0d, expected %0d",
-                  port,
-                  entry_next(
-                      lm_detach_last
-                  ),
-                  successor
-                  ));
-            if (run_first[id].size() == 1) begin
-              check(entry_next(lm_detach_first) == successor, $sformatf(
-                    "port %0d first run next %0d, expected %0d",
-                    port,
-                    entry_next(
-                        lm_detach_first
-                    ),
-                    successor
-                    ));
-            end
-          end
-          port_id[port] = id;
-          port_run[port] = 0;
-          port_state[port] = PORT_WALK;
-          port_last_entry[port] = lm_detach_last;
-          port_read_want[port] = 1'b0;
-          port_advance(port, lm_detach_first);
-        end
-      end
-    end
-
-    // read returns
-    for (int port = 0; port < 8; port++) begin
-      if (lm_read_valid[port]) begin
-        check(port_read_want[port] && port_read_sent[port], $sformatf(
-              "port %0d read data unasked", port));
-        if (port_read_want[port] && port_read_sent[port]) begin
-          port_read_want[port] = 1'b0;
-          port_advance(port, lm_read_data[port*RUN_W+:RUN_W]);
-        end
-      end
-    end
-
-    // eviction runs, tail first
-    if (lm_evict_run_valid) begin
-      check(evict_walking, "eviction run outside a walk");
-      evict_runs_first.push_front(lm_evict_run[CELL_W-1:0]);
-      evict_runs_count.push_front(lm_evict_run[CELL_W+:2] + 1);
-      if (lm_evict_run_first) begin
-        int id = evict_target;
-        int queue = packet_queue[id];
-        check(lm_evict_cells == packet_cells[id].size(), $sformatf(
-              "eviction of packet %0d reports %0d cells, expected %0d",
-              id,
-              lm_evict_cells,
-              packet_cells[id].size()
-              ));
-        check(evict_runs_first == run_first[id] && evict_runs_count == run_count[id], $sformatf(
-              "eviction of packet %0d runs %p/%p, expected %p/%p",
-              id,
-              evict_runs_first,
-              evict_runs_count,
-              run_first[id],
-              run_count[id]
-              ));
-        check(model_queue[queue].size() != 0 && model_queue[queue][$] == id, $sformatf(
-              "evicted packet %0d is not the tail of queue %0d", id, queue));
-        if (model_queue[queue].size() != 0) void'(model_queue[queue].pop_back());
-        for (int i = 0; i < packet_cells[id].size(); i++) release_cell(packet_cells[id][i]);
-        packet_live[id] = 1'b0;
-        evict_walking   = 1'b0;
-        evicted_packets++;
-      end
-    end
-
-    // eviction accepted on the queue as it stands now
-    if (po_evict_valid && lm_evict_ready) begin
-      check(evict_queue >= 0 && model_queue[evict_queue].size() != 0, "eviction of empty queue");
-      if (evict_queue >= 0 && model_queue[evict_queue].size() != 0) begin
-        evict_target  = model_queue[evict_queue][$];
-        evict_walking = 1'b1;
-        evict_runs_first.delete();
-        evict_runs_count.delete();
-      end
-      evict_queue = -1;
-    end
-
-    // read handshakes
-    for (int port = 0; port < 8; port++) begin
-      if (dq_read_valid[port] && lm_read_ready[port]) begin
-        check(lm_read_ready[port] && port_read_want[port], "read handshake unasked");
-        port_read_sent[port] = 1'b1;
-      end
-    end
-
-    // appends
+  // sample the cycle that ends at this edge
+  task automatic sample ();
+    // appends and commits, in pipe order
     for (int pipe = 0; pipe < 4; pipe++) begin
       if (tr_append_valid[pipe]) begin
         int id = pipe_todo[pipe][0];
-        check(lm_append_ready[pipe], "append without ready");
         pipe_pos[pipe] += tr_append_count[pipe*2+:2];
         if (tr_append_last[pipe]) begin
+          int queue = packet_queue[id];
           void'(pipe_todo[pipe].pop_front());
-          pipe_pos[pipe] = 0;
-          packet_seq[id] = cycle * 4 + pipe;
-          commit_wait[pipe].push_back(id);
+          pipe_pos[pipe]   = 0;
+          packet_state[id] = ST_SENT;
+          packet_seq[id]   = sent_count[queue];
+          sent_count[queue]++;
+          queue_order[queue].push_back(id);
+          commit_order.push_back(id);
         end
       end
     end
 
-    // head state against the model
-    for (int queue = 0; queue < QUEUES; queue++) begin
-      bit valid = model_queue[queue].size() != 0;
-      if (lm_head_valid[queue] !== valid) begin
-        check(0, $sformatf(
-              "queue %0d head_valid %b, model %0d packets",
-              queue,
-              lm_head_valid[queue],
-              model_queue[queue].size()
-              ));
-      end else if (valid) begin
-        int id = model_queue[queue][0];
-        if (lm_head_cells[queue*7+:7] !== 7'(packet_cells[id].size())) begin
-          check(0, $sformatf(
-                "queue %0d head cells %0d, expected %0d",
-                queue,
-                lm_head_cells[queue*7+:7],
-                packet_cells[id].size()
-                ));
-        end
+    // walks held by a start on their queue, and walk occupancy
+    if (dut.u_walk.state_reg == 1 && dut.u_walk.detach_busy) walk_waits++;
+    if (dut.u_walk.busy) walk_cycles++;
+
+    // splices in commit order
+    if (dut.splice) begin
+      check(commit_order.size() != 0, "splice with nothing committed");
+      if (commit_order.size() != 0) begin
+        int id = commit_order.pop_front();
+        check(dut.splice_queue == packet_queue[id], $sformatf(
+              "splice queue %0d, expected %0d", dut.splice_queue, packet_queue[id]));
+        check(dut.splice_first_cell == packet_cells[id][0], $sformatf(
+              "splice first cell %0d, expected %0d", dut.splice_first_cell, packet_cells[id][0]));
+        check(packet_seq[id] == spliced_count[packet_queue[id]] % 65536, $sformatf(
+              "packet %0d spliced out of order in queue %0d", id, packet_queue[id]));
+        spliced_count[packet_queue[id]]++;
+        if (packet_state[id] == ST_SENT) packet_state[id] = ST_SPLICED;
+        committed++;
       end
     end
-  endfunction
 
-  // read valid drops after its handshake
-  always @(posedge clk) begin
-    #1;
+    // run reads
     for (int port = 0; port < 8; port++) begin
-      if (port_read_sent[port]) dq_read_valid[port] = 1'b0;
+      if (dq_read_valid[port] && lm_read_ready[port]) begin
+        port_read_sent[port]  = 1'b1;
+        port_read_asked[port] = 1'b0;
+      end
+      if (lm_read_valid[port]) begin
+        int id = port_id[port];
+        int run = port_run[port];
+        logic [RUN_W-1:0] entry = lm_read_data[port*RUN_W+:RUN_W];
+        check(port_read_sent[port] && id >= 0, $sformatf("port %0d read return unasked", port));
+        if (id >= 0) begin
+          check(entry[1:0] == run_count[id][run] - 1, $sformatf(
+                "packet %0d run %0d entry count %0d, expected %0d",
+                id,
+                run,
+                entry[1:0] + 1,
+                run_count[id][run]
+                ));
+          check(entry[6+:CELL_W] == run_first[id][run+1], $sformatf(
+                "packet %0d run %0d entry next %0d, expected %0d",
+                id,
+                run,
+                entry[6+:CELL_W],
+                run_first[id][run+1]
+                ));
+          port_run[port]++;
+          port_read_sent[port] = 1'b0;
+        end
+      end
     end
-  end
 
-  bit running = 0;
+    // evicted packets: event and report against the claim order
+    if (m_evict_valid[0]) begin
+      check(event_id.size() != 0, "eviction event with no claim expecting it");
+      if (event_id.size() != 0) begin
+        int id = event_id.pop_front();
+        int beyond = event_beyond.pop_front();
+        int covered = event_covered.pop_front();
+        int surplus = event_surplus.pop_front();
+        check(
+            m_evict_queue[5:0] == packet_queue[id] && m_evict_cell[CELL_W-1:0] ==
+              packet_cells[id][0] && m_evict_cells[6:0] == cells_of(
+            id), $sformatf(
+            "event queue %0d cell %0d cells %0d, expected packet %0d: queue %0d cell %0d cells %0d",
+            m_evict_queue[5:0],
+            m_evict_cell[CELL_W-1:0],
+            m_evict_cells[6:0],
+            id,
+            packet_queue[id],
+            packet_cells[id][0],
+            cells_of(
+                id
+            )
+            ));
+        check(
+            po_report_beyond[0] == beyond && po_report_covered[6:0] == covered &&
+              po_report_surplus[6:0] == surplus,
+            $sformatf(
+            "packet %0d report beyond %0d covered %0d surplus %0d, expected %0d %0d %0d",
+            id,
+            po_report_beyond[0],
+            po_report_covered[6:0],
+            po_report_surplus[6:0],
+            beyond,
+            covered,
+            surplus
+            ));
+        check(po_report_valid == m_evict_valid && po_report_queue[5:0] == packet_queue[id],
+              "report differs from the event");
+        check(packet_state[id] == ST_SPLICED, $sformatf(
+              "packet %0d evicted in state %0d", id, packet_state[id]));
+        evict_seen[id]++;
+        evicted++;
+        if (beyond) beyond_evicted++;
+      end
+    end
+    check(m_evict_valid[3:1] == 3'b000, "eviction event on an upper lane");
+    check(
+        po_report_valid[3:1] == 3'b000 && po_report_queue[23:6] == '0 &&
+          po_report_beyond[3:1] == 3'b000 && po_report_covered[27:7] == '0 &&
+          po_report_surplus[27:7] == '0,
+        "eviction report on an upper lane");
 
-  initial begin
-    forever begin
+    // frees of evicted runs, only after their packet's event
+    if (po_free_valid && fc_po_free_ready) begin
+      int first = po_free_run[CELL_W-1:0];
+      int count = po_free_run[CELL_W+:2] + 1;
+      int owner = -1;
+      for (int id = 0; id < MAX_PACKETS && owner < 0; id++) begin
+        if (packet_state[id] == ST_SPLICED || packet_state[id] == ST_EVICTED) begin
+          for (int r = 0; r < run_first[id].size(); r++) begin
+            if (run_first[id][r] == first && run_count[id][r] == count) owner = id;
+          end
+        end
+      end
+      check(owner >= 0, $sformatf("free of run %0d+%0d owned by no packet", first, count));
+      if (owner >= 0) begin
+        check(evict_seen[owner] == 1, $sformatf("run of packet %0d freed before its event", owner));
+        for (int i = 0; i < count; i++) return_cell(first + i);
+        freed_cells[owner] += count;
+        if (freed_cells[owner] == cells_of(owner) && packet_state[owner] == ST_EVICTED) begin
+          packet_state[owner] = ST_FREE;
+        end
+      end
+    end
+
+    // end of a walk: its packets leave the list
+    if (lm_walk_done) begin
+      check(group_size.size() != 0, "walk done with no claim");
+      if (group_size.size() != 0) begin
+        int queue = group_queue.pop_front();
+        int size = group_size.pop_front();
+        check(dut.u_walk.queue_reg == queue, $sformatf(
+              "walk done on queue %0d, expected %0d", dut.u_walk.queue_reg, queue));
+        for (int i = 0; i < size; i++) begin
+          int id = group_ids.pop_front();
+          check(evict_seen[id] == 1, $sformatf("walk done before packet %0d was evicted", id));
+          drop_from_queue(id);
+          packet_state[id] = (freed_cells[id] == cells_of(id)) ? ST_FREE : ST_EVICTED;
+        end
+        beyond_open[queue] = 1'b0;
+        claims_open--;
+      end
+    end
+
+    // records move down their pipe
+    record_valid_pipe[2] = record_valid_pipe[1];
+    record_port_pipe[2] = record_port_pipe[1];
+    record_named_pipe[2] = record_named_pipe[1];
+    record_beyond_pipe[2] = record_beyond_pipe[1];
+    record_first_pipe[2] = record_first_pipe[1];
+    record_seq_pipe[2] = record_seq_pipe[1];
+    record_valid_pipe[1] = record_valid_pipe[0];
+    record_port_pipe[1] = record_port_pipe[0];
+    record_named_pipe[1] = record_named_pipe[0];
+    record_beyond_pipe[1] = record_beyond_pipe[0];
+    record_first_pipe[1] = record_first_pipe[0];
+    record_seq_pipe[1] = record_seq_pipe[0];
+  endtask
+
+  // queue registers against the model, where no start is in flight
+  task automatic compare_queues();
+    for (int queue = 0; queue < QUEUES; queue++) begin
+      int oldest = -1;
+      int newest = -1;
+      if (dut.u_queues.pending_reg[queue]) continue;
+      for (int i = 0; i < queue_order[queue].size(); i++) begin
+        int id = queue_order[queue][i];
+        if (packet_state[id] == ST_SPLICED) begin
+          if (oldest < 0) oldest = id;
+          newest = id;
+        end
+      end
+      check(dut.u_queues.present_reg[queue] == (oldest >= 0), $sformatf(
+            "queue %0d present %0b, model %0d packets",
+            queue,
+            dut.u_queues.present_reg[queue],
+            queue_order[queue].size()
+            ));
+      if (oldest >= 0 && dut.u_queues.present_reg[queue]) begin
+        check(dut.u_queues.head_cell_reg[queue] == packet_cells[oldest][0], $sformatf(
+              "queue %0d head %0d, expected %0d",
+              queue,
+              dut.u_queues.head_cell_reg[queue],
+              packet_cells[oldest][0]
+              ));
+        check(dut.u_queues.tail_cell_reg[queue] == packet_cells[newest][0], $sformatf(
+              "queue %0d tail %0d, expected %0d",
+              queue,
+              dut.u_queues.tail_cell_reg[queue],
+              packet_cells[newest][0]
+              ));
+      end
+    end
+  endtask
+
+  task automatic step(int cycles);
+    repeat (cycles) begin
       @(posedge clk);
-      #2;
-      if (running) drive();
-      @(negedge clk);
-      if (running) observe();
+      sample ();
       cycle++;
+      settle_cells();
+      #1;
+      compare_queues();
+      drive();
     end
-  end
+  endtask
 
-  // scenarios
-
-  function automatic bit quiet();
-    if (evict_queue >= 0 || evict_walking) return 0;
-    for (int pipe = 0; pipe < 4; pipe++) begin
-      if (pipe_todo[pipe].size() != 0 || commit_wait[pipe].size() != 0) return 0;
-    end
-    for (int port = 0; port < 8; port++) if (port_state[port] != PORT_IDLE) return 0;
-    return 1;
-  endfunction
-
-  task automatic wait_quiet(int limit);
+  // wait until every sent packet is spliced and every claim served
+  task automatic settle(int limit);
     int waited = 0;
-    while (!quiet() && waited < limit) begin
-      @(posedge clk);
+    while (waited < limit && (commit_order.size() != 0 || claims_open != 0 || event_id.size() != 0 ||
+           pipe_todo[0].size() + pipe_todo[1].size() + pipe_todo[2].size() + pipe_todo[3].size()
+           != 0)) begin
+      step(1);
       waited++;
     end
-    check(quiet(), $sformatf("no progress after %0d cycles", limit));
-  endtask
-
-  task automatic drain();
-    int saved_new = new_rate;
-    int saved_evict = evict_rate;
-    int saved_detach = detach_rate;
-    bit empty;
-    new_rate = 0;
-    evict_rate = 0;
-    detach_rate = 100;
-    for (int round = 0; round < 200000; round++) begin
-      @(posedge clk);
-      empty = quiet();
-      for (int queue = 0; queue < QUEUES; queue++) if (model_queue[queue].size() != 0) empty = 0;
-      if (empty) break;
-    end
-    check(empty, "drain did not finish");
-    check(free_count == NUM_CELLS, $sformatf("%0d cells lost after drain", NUM_CELLS - free_count));
-    new_rate = saved_new;
-    evict_rate = saved_evict;
-    detach_rate = saved_detach;
-  endtask
-
-  task automatic detach_one(int queue);
-    int port = queue / 8;
-    wait (port_state[port] == PORT_IDLE);
-    @(posedge clk);
-    detach_class[port] = queue % 8;
-    port_queue[port]   = queue;
-    port_state[port]   = PORT_DETACH;
-    wait (port_state[port] != PORT_DETACH);
-    detach_class[port] = -1;
-  endtask
-
-  // commit and eviction request reaching one queue together
-  task automatic directed_commit_meets_evict();
-    int queue = 12;
-    for (int offset = 0; offset < 10; offset++) begin
-      int older;
-      int newer;
-      older = new_packet(1, queue, 1 + offset % 3, 0);
-      wait_quiet(2000);
-      newer = new_packet(0, queue, 1 + offset % 5, offset % 4);
-      wait (commit_wait[0].size() != 0);
-      repeat (offset) @(posedge clk);
-      evict_queue = queue;
-      wait_quiet(2000);
-      if (model_queue[queue].size() == 1 && model_queue[queue][0] == older) evicted_newer++;
-      else if (model_queue[queue].size() == 1 && model_queue[queue][0] == newer) evicted_older++;
-      else check(0, "commit against eviction left the queue wrong");
-      drain();
-    end
-    check(evicted_older != 0 && evicted_newer != 0, $sformatf(
-          "commit against eviction: older evicted %0d, newer evicted %0d",
-          evicted_older,
-          evicted_newer
+    check(waited < limit, $sformatf(
+          "traffic did not settle in %0d cycles (%0d unspliced, %0d claims)",
+          limit,
+          commit_order.size(),
+          claims_open
           ));
   endtask
 
-  // detach on a one-packet queue, alone and against a commit
-  task automatic directed_single_packet_detach();
-    int queue = 20;
-    for (int round = 0; round < 6; round++) begin
-      void'(new_packet(round % 4, queue, 1 + round * 7, round % 4));
-      wait_quiet(2000);
-      if (round % 2) void'(new_packet((round + 1) % 4, queue, 3, 0));
-      detach_one(queue);
-      wait_quiet(2000);
-      check(lm_head_valid[queue] == (round % 2), "one-packet detach left head state wrong");
-      drain();
-    end
+  // directed helpers
+  int ids[$];
+
+  // one pipe keeps the commit order of directed packets
+  task automatic send(int queue, int cells);
+    int id = new_packet(0, queue, cells);
+    check(id >= 0, "no cells for a directed packet");
+    ids.push_back(id);
   endtask
 
-  // freed cells go straight to the next packet
-  task automatic directed_reuse();
-    int queue = 30;
-    for (int round = 0; round < 6; round++) begin
-      int id;
-      int reused;
-      void'(new_packet(round % 4, queue, 2 + round * 3, round % 2 ? 1 : 0));
-      void'(new_packet((round + 1) % 4, queue, 5, 0));
-      wait_quiet(2000);
-      evict_queue = queue;
-      wait_quiet(2000);
-      id = new_packet(round % 4, queue, 2 + round * 3, 2);
-      reused = 0;
-      for (int i = 0; i < packet_cells[id].size(); i++) begin
-        for (int k = 0; k < packet_cells[evict_target].size(); k++) begin
-          if (packet_cells[id][i] == packet_cells[evict_target][k]) reused++;
-        end
-      end
-      check(reused != 0, $sformatf(
-            "packet %0d reuses no cell of evicted packet %0d", id, evict_target));
-      wait_quiet(2000);
-      detach_one(queue);
-      wait_quiet(2000);
-      void'(new_packet((round + 2) % 4, 40, 4, 2));
-      void'(new_packet((round + 3) % 4, queue, 4, 2));
-      wait_quiet(2000);
-      evict_queue = queue;
-      wait_quiet(2000);
-      drain();
+  // S counts back from the commits sent to the queue
+  task automatic claim_now(int queue, int named, int beyond, int back);
+    int first;
+    int seq = sent_count[queue] - back;
+    decide_clear();
+    if (!form_claim(queue, seq, named, beyond, first)) begin
+      check(0, $sformatf("directed claim on queue %0d does not fit", queue));
+      return;
     end
+    decide_valid[0] = 1'b1;
+    decide_port[2:0] = queue / 8;
+    decide_named[(queue%8)*5+:5] = named;
+    decide_beyond[(queue%8)*7+:7] = beyond;
+    decide_first[(queue%8)*CELL_W+:CELL_W] = first;
+    decide_seq[(queue%8)*16+:16] = seq;
+    claims_open++;
+    record_valid_pipe[0] = decide_valid;
+    record_port_pipe[0] = decide_port;
+    record_named_pipe[0] = decide_named;
+    record_beyond_pipe[0] = decide_beyond;
+    record_first_pipe[0] = decide_first;
+    record_seq_pipe[0] = decide_seq;
   endtask
 
-  // reset in mid-traffic: the block and the model forget every packet
-  task automatic reset_under_traffic();
-    @(posedge clk);
-    #1;
-    running = 1'b0;
-    rst_n = 1'b0;
-    tr_append_valid = '0;
-    dq_detach_valid = '0;
-    dq_read_valid = '0;
-    po_evict_valid = 1'b0;
-    repeat (3) @(posedge clk);
-    for (int slot = 0; slot < NUM_CELLS; slot++) free_cell[slot] = 1'b1;
-    for (int id = 0; id < MAX_PACKETS; id++) packet_live[id] = 1'b0;
-    free_count = NUM_CELLS;
-    recent.delete();
-    for (int queue = 0; queue < QUEUES; queue++) model_queue[queue].delete();
-    for (int pipe = 0; pipe < 4; pipe++) begin
-      pipe_todo[pipe].delete();
-      commit_wait[pipe].delete();
-      pipe_pos[pipe] = 0;
+  function automatic bit expect_events(int expected[$]);
+    if (event_id.size() < expected.size()) return 0;
+    for (int i = 0; i < expected.size(); i++) begin
+      if (event_id[event_id.size()-expected.size()+i] != expected[i]) return 0;
     end
-    for (int port = 0; port < 8; port++) begin
-      port_state[port] = PORT_IDLE;
-      port_read_want[port] = 1'b0;
-      port_read_sent[port] = 1'b0;
+    return 1;
+  endfunction
+
+  function automatic bit queue_is(int queue, int expected[$]);
+    if (queue_order[queue].size() != expected.size()) return 0;
+    for (int i = 0; i < expected.size(); i++) begin
+      if (queue_order[queue][i] != expected[i]) return 0;
     end
-    evict_queue   = -1;
-    evict_walking = 1'b0;
-    #1;
-    rst_n   = 1'b1;
-    running = 1'b1;
-    resets++;
+    return 1;
+  endfunction
+
+  // the next step drives random traffic again, so the directed claim stands alone
+  task automatic quiet();
+    new_rate   = 0;
+    start_rate = 0;
+    claim_rate = 0;
+    stall_rate = 0;
   endtask
 
-  task automatic random_traffic(int cycles);
-    new_rate = 30;
-    detach_rate = 10;
-    evict_rate = 8;
-    for (int i = 0; i < cycles; i++) begin
-      @(posedge clk);
-      if (i % 15000 == 7500) reset_under_traffic();
-      if (i % 2000 == 1000) begin
-        beat_rate   = $urandom_range(30, 100);
-        read_rate   = $urandom_range(30, 100);
-        detach_rate = $urandom_range(2, 30);
-        evict_rate  = $urandom_range(2, 30);
-      end
+  task automatic drain();
+    int waited = 0;
+    quiet();
+    settle(20000);
+    while (waited < 40000) begin
+      int left = 0;
+      for (int q = 0; q < QUEUES; q++) left += queue_order[q].size();
+      for (int p = 0; p < 8; p++) if (port_id[p] >= 0) left++;
+      if (left == 0) break;
+      start_rate = 100;
+      step(1);
+      waited++;
     end
-    drain();
-    new_rate = 0;
-    detach_rate = 0;
-    evict_rate = 0;
+    start_rate = 0;
+    step(20);
+    for (int q = 0; q < QUEUES; q++) begin
+      check(queue_order[q].size() == 0, $sformatf("queue %0d not drained", q));
+      check(!dut.u_queues.present_reg[q], $sformatf("queue %0d still present after drain", q));
+    end
   endtask
 
   initial begin
-    int cycles;
-    if (!$value$plusargs("cycles=%d", cycles)) cycles = 40000;
-    watchdog_cycles = 2_000_000 + 20 * longint'(cycles);
-    for (int slot = 0; slot < NUM_CELLS; slot++) free_cell[slot] = 1'b1;
+    int p0;
+    int expected[$];
+
     free_count = NUM_CELLS;
-    for (int port = 0; port < 8; port++) begin
-      port_state[port]   = PORT_IDLE;
-      detach_class[port] = -1;
+    for (int i = 0; i < NUM_CELLS; i++) free_cell[i] = 1'b1;
+    for (int i = 0; i < MAX_PACKETS; i++) packet_state[i] = ST_FREE;
+    for (int q = 0; q < QUEUES; q++) begin
+      sent_count[q] = 0;
+      spliced_count[q] = 0;
+      beyond_open[q] = 0;
     end
+    for (int p = 0; p < 8; p++) begin
+      port_id[p] = -1;
+      port_read_asked[p] = 1'b0;
+      port_read_sent[p] = 1'b0;
+    end
+    for (int s = 0; s < 3; s++) record_valid_pipe[s] = '0;
     tr_append_valid = '0;
+    tr_append_last = '0;
     tr_append_count = '0;
     tr_append_cell0 = '0;
     tr_append_cell1 = '0;
-    tr_append_last = '0;
     tr_append_queue = '0;
     tr_append_length = '0;
-    dq_detach_valid = '0;
-    dq_detach_class = '0;
+    occ_start_valid = '0;
+    occ_start_queue = '0;
     dq_read_valid = '0;
     dq_read_addr = '0;
-    po_evict_valid = 1'b0;
-    po_evict_queue = '0;
+    decide_clear();
+    adm_claim_valid = '0;
+    adm_claim_port = '0;
+    adm_claim_named = '0;
+    adm_claim_beyond = '0;
+    adm_claim_first = '0;
+    adm_claim_seq = '0;
+    run_stall = 1'b0;
+    fc_po_free_ready = 1'b1;
 
     repeat (4) @(posedge clk);
-    rst_n = 1'b1;
-    @(posedge clk);
-    running = 1'b1;
+    #1 rst_n = 1'b1;
 
-    directed_commit_meets_evict();
-    directed_single_packet_detach();
-    directed_reuse();
-    random_traffic(cycles);
+    // named walk with newer commits above it
+    ids.delete();
+    for (int i = 0; i < 6; i++) send(5, 1 + i % 3);
+    settle(2000);
+    step(1);
+    claim_now(5, 2, 0, 2);
+    expected = '{ids[3], ids[2]};
+    check(expect_events(expected), "named claim expects the two newest below S");
+    settle(2000);
+    expected = '{ids[0], ids[1], ids[4], ids[5]};
+    check(queue_is(5, expected), "named walk left the wrong packets");
+    drain();
 
-    $display("packets: %0d committed, %0d dequeued, %0d evicted", committed, detached,
-             evicted_packets);
-    $display("commit against eviction: older packet evicted %0d times, newer %0d times",
-             evicted_older, evicted_newer);
-    $display("resets under traffic: %0d", resets);
+    // commit to a queue while its tail packet is being evicted
+    ids.delete();
+    send(6, 2);
+    send(6, 40);
+    settle(2000);
+    step(1);
+    claim_now(6, 1, 0, 0);
+    stall_rate = 100;
+    step(1);
+    for (int i = 0; i < 400 && (!dut.u_walk.busy || dut.u_walk.state_reg < 4); i++) step(1);
+    send(6, 3);
+    for (int i = 0; i < 400 && commit_order.size() != 0; i++) step(1);
+    check(commit_order.size() == 0, "commit held behind the eviction walk");
+    check(dut.u_walk.busy, "walk finished before the commit, the meeting was not exercised");
+    stall_rate = 0;
+    settle(2000);
+    expected = '{ids[0], ids[2]};
+    check(queue_is(6, expected), "commit during the tail eviction lost its place");
+    drain();
+
+    // commit lands in the cycle the unlink applies, at several offsets
+    for (int offset = 0; offset < 6; offset++) begin
+      ids.delete();
+      send(7, 1);
+      send(7, 1);
+      settle(2000);
+      step(1);
+      claim_now(7, 1, 0, 0);
+      step(offset);
+      send(7, 1 + offset % 2);
+      settle(2000);
+      expected = '{ids[0], ids[2]};
+      check(queue_is(7, expected), $sformatf("offset %0d: splice beside unlink", offset));
+      drain();
+    end
+
+    // k = 0 walk skips the packets at and above S, then a straddler
+    ids.delete();
+    for (int i = 0; i < 6; i++) send(17, 2 + i);
+    settle(2000);
+    step(1);
+    claim_now(17, 0, cells_of(ids[2]) + 1, 3);
+    expected = '{ids[2], ids[1]};
+    check(expect_events(expected), "search claim expects the newest below S and a straddler");
+    check(event_surplus[event_surplus.size()-1] == cells_of(ids[1]) - 1, "straddler surplus");
+    settle(2000);
+    expected = '{ids[0], ids[3], ids[4], ids[5]};
+    check(queue_is(17, expected), "search walk left the wrong packets");
+    drain();
+
+    // named packets, then beyond cells with a straddler
+    ids.delete();
+    for (int i = 0; i < 5; i++) send(26, 3);
+    settle(2000);
+    step(1);
+    claim_now(26, 2, 5, 0);
+    expected = '{ids[4], ids[3], ids[2], ids[1]};
+    check(expect_events(expected), "named plus beyond claim");
+    settle(2000);
+    expected = '{ids[0]};
+    check(queue_is(26, expected), "beyond walk left the wrong packets");
+    drain();
+
+    // a claim whose packets are not yet spliced waits for them
+    ids.delete();
+    for (int i = 0; i < 3; i++) send(35, 4);
+    for (int i = 0; i < 400 && pipe_todo[0].size() != 0; i++) step(1);
+    check(commit_order.size() != 0, "every packet spliced before the claim, nothing waited");
+    claim_now(35, 1, 0, 0);
+    settle(2000);
+    expected = '{ids[0], ids[1]};
+    check(queue_is(35, expected), "claim on a packet committed but not spliced");
+    drain();
+
+    // a walk meets the start of its queue's head in one cycle
+    for (int shape = 0; shape < 3; shape++) begin
+      ids.delete();
+      for (int i = 0; i <= shape + 1; i++) send(44, 1 + i);
+      settle(2000);
+      step(1);
+      start_rate = 0;
+      occ_start_valid = '0;
+      check(lm_head_valid[44], "head not offered before the meeting");
+      start_head(44);
+      claim_now(44, shape + 1, 0, 0);
+      settle(2000);
+      step(4);
+      check(queue_order[44].size() == 0, $sformatf("shape %0d: start and claim left packets", shape
+            ));
+      check(!dut.u_queues.present_reg[44], $sformatf("shape %0d: queue not empty", shape));
+      drain();
+    end
+
+    // splice rate for one-cell packets from four pipes
+    begin
+      longint begin_cycle;
+      int spliced_before;
+      beat_rate = 100;
+      for (int pipe = 0; pipe < 4; pipe++) begin
+        for (int i = 0; i < 16; i++) void'(new_packet(pipe, queue_set[(pipe*3+i)%10], 1));
+      end
+      spliced_before = committed;
+      begin_cycle = cycle;
+      settle(2000);
+      $display("64 one-cell packets from four pipes spliced in %0d cycles", cycle - begin_cycle);
+      check(committed - spliced_before == 64, "burst of one-cell packets spliced");
+      beat_rate = 80;
+      drain();
+    end
+
+    // walk rate without stalls: sixteen named packets of one and of four cells
+    for (int size = 1; size <= 4; size += 3) begin
+      longint begin_cycle;
+      ids.delete();
+      for (int i = 0; i < 17; i++) send(53, size);
+      settle(4000);
+      free_rate = 100;
+      step(1);
+      claim_now(53, 16, 0, 0);
+      while (!(dut.u_walk.busy && dut.u_walk.state_reg > 1)) step(1);
+      begin_cycle = cycle;
+      while (dut.u_walk.busy) step(1);
+      $display("walk of 16 named %0d-cell packets: %0d cycles", size, cycle - begin_cycle);
+      settle(2000);
+      expected = '{ids[0]};
+      check(queue_is(53, expected), "sixteen named packets evicted");
+      free_rate = 80;
+      drain();
+    end
+
+    // a claim waiting behind another queue's walk leaves its queue's older head startable
+    begin
+      int older;
+      ids.delete();
+      for (int i = 0; i < 17; i++) send(53, 4);
+      send(21, 2);
+      send(21, 3);
+      settle(4000);
+      older = ids[17];
+      step(1);
+      claim_now(53, 16, 0, 0);
+      step(1);
+      claim_now(21, 1, 0, 0);
+      while (!(dut.u_walk.busy && dut.u_walk.state_reg > 1)) step(1);
+      step(2);
+      check(dut.u_walk.busy && dut.u_walk.queue_reg == 53, "walk of queue 53 over too early");
+      check(lm_head_valid[21], "head not offered while its queue's claim waits");
+      occ_start_valid = '0;
+      start_head(21);
+      check(port_id[2] == older, "the unclaimed older packet did not start");
+      settle(4000);
+      expected = '{};
+      check(queue_is(21, expected), "claimed packet left on queue 21");
+      drain();
+    end
+
+    // eight starts at once keep the head advance busy, so walks wait for it
+    begin
+      int waits_before;
+      int middle[8];
+      waits_before = walk_waits;
+      for (int port = 0; port < 8; port++) begin
+        ids.delete();
+        for (int i = 0; i < 3; i++) send(port * 8 + 2, 1);
+        settle(2000);
+        middle[port] = ids[1];
+      end
+      step(1);
+      occ_start_valid = '0;
+      for (int port = 0; port < 8; port++) begin
+        check(lm_head_valid[port*8+2], "head not offered before the burst of starts");
+        start_head(port * 8 + 2);
+      end
+      decide_clear();
+      for (int port = 4; port < 8; port++) begin
+        void'(decide(port, 2, 1, 0, 0, -1, 0, 0, 0));
+      end
+      record_valid_pipe[0] = decide_valid;
+      record_port_pipe[0] = decide_port;
+      record_named_pipe[0] = decide_named;
+      record_beyond_pipe[0] = decide_beyond;
+      record_first_pipe[0] = decide_first;
+      record_seq_pipe[0] = decide_seq;
+      settle(2000);
+      for (int port = 0; port < 8; port++) begin
+        check(queue_order[port*8+2].size() == (port >= 4 ? 1 : 2), $sformatf(
+              "queue %0d after the burst holds %0d packets",
+              port * 8 + 2,
+              queue_order[port*8+2].size()
+              ));
+        check(queue_order[port*8+2][0] == middle[port], $sformatf(
+              "queue %0d lost its middle packet", port * 8 + 2));
+      end
+      check(walk_waits > waits_before, "no walk waited for a head advance");
+      drain();
+    end
+
+    // random traffic: appends, starts, claims of every shape, stalls
+    new_rate   = 50;
+    start_rate = 8;
+    claim_rate = 10;
+    stall_rate = 20;
+    free_rate  = 70;
+    step(30000);
+    drain();
+    new_rate   = 80;
+    start_rate = 3;
+    claim_rate = 25;
+    stall_rate = 5;
+    step(30000);
+    drain();
+
+    check(free_count + returning.size() == NUM_CELLS, $sformatf(
+          "%0d cells lost", NUM_CELLS - free_count - returning.size()));
+    check(evicted > 100 && beyond_evicted > 10 && straddlers > 5 && search_walks > 5, $sformatf(
+          "too little eviction: %0d evicted, %0d beyond, %0d straddlers, %0d searches",
+          evicted,
+          beyond_evicted,
+          straddlers,
+          search_walks
+          ));
+    $display("committed %0d, started %0d, evicted %0d (%0d beyond, %0d straddlers, %0d searches)",
+             committed, started, evicted, beyond_evicted, straddlers, search_walks);
+    $display("walk busy %0d cycles, %0.2f cycles per evicted packet, %0d cycles held by a start",
+             walk_cycles, real'(walk_cycles) / evicted, walk_waits);
     $display("%0d passed, %0d failed", passed, failed);
-    if (failed != 0) $fatal(1, "link memory test failed");
+    if (failed != 0) $fatal(1, "tb_link_mem failed");
     $finish;
   end
 
-  // cycle watchdog, well above the length of a passing run
-  always @(posedge clk) begin
-    if (cycle >= watchdog_cycles) begin
-      $display("%0d passed, %0d failed", passed, failed + 1);
-      $fatal(1, "watchdog: no end after %0d cycles", cycle);
-    end
+  initial begin
+    #50_000_000;
+    $display("%0d passed, %0d failed", passed, failed);
+    $fatal(1, "tb_link_mem timed out");
   end
 
 endmodule
