@@ -9,10 +9,10 @@ module sbm_addr_tree_checker #(
     input logic       adm_valid,
     input logic [6:0] adm_cells,
 
-    input logic       tr_alloc_req,
+    input logic [1:0] tr_alloc_count,
     input logic [5:0] tr_alloc_queue,
-    input logic       fc_alloc_grant,
-    input logic       fc_alloc_valid,
+    input logic [1:0] fc_alloc_grant,
+    input logic [1:0] fc_alloc_valid,
 
     input logic              m_wr_valid,
     input logic              m_wr_ready,
@@ -27,13 +27,12 @@ module sbm_addr_tree_checker #(
 
     input logic       request_full,
     input logic       info_empty,
-    input logic       tag_full,
-    input logic       tag_empty,
     input logic       beat_load,
-    input logic [3:0] addr_count_reg
+    input logic [4:0] addr_count_reg,
+    input logic [4:0] reserved_count_reg
 );
 
-  localparam int ADDR_DEPTH = 8;
+  localparam int ADDR_DEPTH = 16;
 
   // admission side
   a_request_room :
@@ -43,24 +42,29 @@ module sbm_addr_tree_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       adm_valid |-> adm_cells >= 1 && adm_cells <= `SBM_MAX_CELLS);
 
-  // allocation side
+  // allocation side: a request only grows until it is granted
+  a_count_legal :
+  assert property (@(posedge clk) disable iff (!rst_n) tr_alloc_count != 2'd3);
+
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_alloc_req && !fc_alloc_grant |=> tr_alloc_req && $stable(
+      tr_alloc_count != 2'd0 && fc_alloc_grant < tr_alloc_count |=> tr_alloc_count != 2'd0 &&
+      $stable(
       tr_alloc_queue
   ));
 
   a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) fc_alloc_grant |-> tr_alloc_req);
+  assert property (@(posedge clk) disable iff (!rst_n) fc_alloc_grant <= tr_alloc_count);
 
-  a_tag_room :
-  assert property (@(posedge clk) disable iff (!rst_n) fc_alloc_grant |-> !tag_full);
+  a_delivery_order :
+  assert property (@(posedge clk) disable iff (!rst_n) fc_alloc_valid != 2'b10);
 
-  a_delivery_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) fc_alloc_valid |-> !tag_empty);
+  a_delivery_reserved :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      addr_count_reg + fc_alloc_valid[0] + fc_alloc_valid[1] <= reserved_count_reg);
 
   a_address_room :
-  assert property (@(posedge clk) disable iff (!rst_n) addr_count_reg <= ADDR_DEPTH);
+  assert property (@(posedge clk) disable iff (!rst_n) reserved_count_reg <= ADDR_DEPTH);
 
   a_beat_info :
   assert property (@(posedge clk) disable iff (!rst_n) beat_load |-> !info_empty);
@@ -96,28 +100,27 @@ endmodule
 bind sbm_tree_pipe sbm_addr_tree_checker #(
     .CELL_W(CELL_W)
 ) u_addr_tree_checker (
-    .clk             (clk),
-    .rst_n           (rst_n),
-    .adm_valid       (adm_valid),
-    .adm_cells       (adm_cells),
-    .tr_alloc_req    (tr_alloc_req),
-    .tr_alloc_queue  (tr_alloc_queue),
-    .fc_alloc_grant  (fc_alloc_grant),
-    .fc_alloc_valid  (fc_alloc_valid),
-    .m_wr_valid      (m_wr_valid),
-    .m_wr_ready      (m_wr_ready),
-    .m_wr_count      (m_wr_count),
-    .m_wr_cell0      (m_wr_cell0),
-    .m_wr_cell1      (m_wr_cell1),
-    .m_wr_last       (m_wr_last),
-    .lm_append_ready (lm_append_ready),
-    .tr_append_valid (tr_append_valid),
-    .tr_append_queue (tr_append_queue),
-    .tr_append_length(tr_append_length),
-    .request_full    (request_full),
-    .info_empty      (info_empty),
-    .tag_full        (tag_full),
-    .tag_empty       (tag_empty),
-    .beat_load       (beat_load),
-    .addr_count_reg  (addr_count_reg)
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .adm_valid         (adm_valid),
+    .adm_cells         (adm_cells),
+    .tr_alloc_count    (tr_alloc_count),
+    .tr_alloc_queue    (tr_alloc_queue),
+    .fc_alloc_grant    (fc_alloc_grant),
+    .fc_alloc_valid    (fc_alloc_valid),
+    .m_wr_valid        (m_wr_valid),
+    .m_wr_ready        (m_wr_ready),
+    .m_wr_count        (m_wr_count),
+    .m_wr_cell0        (m_wr_cell0),
+    .m_wr_cell1        (m_wr_cell1),
+    .m_wr_last         (m_wr_last),
+    .lm_append_ready   (lm_append_ready),
+    .tr_append_valid   (tr_append_valid),
+    .tr_append_queue   (tr_append_queue),
+    .tr_append_length  (tr_append_length),
+    .request_full      (request_full),
+    .info_empty        (info_empty),
+    .beat_load         (beat_load),
+    .addr_count_reg    (addr_count_reg),
+    .reserved_count_reg(reserved_count_reg)
 );

@@ -5,15 +5,16 @@ module sbm_free_cells_checker #(
     parameter int CELL_W = $clog2(NUM_CELLS),
     parameter int COUNT_W = CELL_W + 1,
     parameter int FREE_W = `SBM_FREE_W(CELL_W),
-    parameter int ALLOC_LATENCY = 3
+    parameter int LOCAL_W = CELL_W - 6
 ) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
 
-    input logic [3:0] tr_alloc_req,
-    input logic [3:0] fc_alloc_grant,
-    input logic [3:0] fc_alloc_valid,
+    input logic [ 7:0] tr_alloc_count,
+    input logic [23:0] tr_alloc_queue,
+    input logic [ 7:0] fc_alloc_grant,
+    input logic [ 7:0] fc_alloc_valid,
 
     input logic [         7:0] dq_free_valid,
     input logic [8*FREE_W-1:0] dq_free_run,
@@ -22,27 +23,26 @@ module sbm_free_cells_checker #(
     input logic [  FREE_W-1:0] po_free_run,
     input logic                fc_po_free_ready,
 
-    input logic [        4:0] fc_credit_dequeue,
-    input logic [        4:0] fc_credit_evict,
+    input logic [        5:0] credit_cells,
     input logic [COUNT_W-1:0] fc_free_cells,
 
-    input logic [CELL_W-2:0] list_count_reg,
-    input logic              list_push,
-    input logic              pop_start,
-    input logic              pop_reads_mask,
-    input logic              free_accept,
-    input logic              modify_free,
-    input logic              modify_take,
-    input logic              modify_old_listed,
-    input logic [       3:0] modify_old_mask,
-    input logic [       3:0] modify_mask_reg,
-    input logic              take_slack_cell,
-    input logic [       5:0] take_queue,
-    input logic [       5:0] stage2_queue_reg
+    input logic [          15:0] pop_read,
+    input logic [          15:0] pop_stage_valid_reg,
+    input logic [          15:0] list_nonempty,
+    input logic [           5:0] ready_count_reg,
+    input logic [           5:0] in_flight_reg,
+    input logic [           4:0] pops_taken,
+    input logic [           2:0] pops_issued,
+    input logic [           2:0] ready_avail,
+    input logic [16*LOCAL_W-1:0] pop_stage_local_reg,
+    input logic [           8:0] buffer_empty,
+    input logic [  9*FREE_W-1:0] buffer_runs,
+    input logic [           8:0] merge_take
 );
 
-  localparam int CHUNKS = NUM_CELLS / 4;
   localparam int SOURCES = 9;
+  localparam int ALLOC_LATENCY = 2;
+  localparam int READY_DEPTH = 32;
 
   wire [SOURCES-1:0] free_valid = {po_free_valid, dq_free_valid};
   wire [SOURCES-1:0] free_ready = {fc_po_free_ready, fc_dq_free_ready};
@@ -52,49 +52,54 @@ module sbm_free_cells_checker #(
   a_free_cells_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fc_free_cells <= NUM_CELLS);
 
-  a_list_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) list_count_reg <= CHUNKS);
-
-  a_list_push_room :
-  assert property (@(posedge clk) disable iff (!rst_n) list_push |-> list_count_reg < CHUNKS);
-
   a_credit_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) credit_cells <= 36);
+
+  a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      fc_credit_dequeue <= 4 && fc_credit_evict <= 4 &&
-      (fc_credit_dequeue == 0 || fc_credit_evict == 0));
+      ready_count_reg + in_flight_reg <= READY_DEPTH);
 
-  // allocation handshake
-  a_grant_onehot :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(fc_alloc_grant));
+  a_pops_issued :
+  assert property (@(posedge clk) disable iff (!rst_n) $countones(
+      pop_read
+  ) == pops_issued && pops_issued <= 4 && (pop_read & ~list_nonempty) == 0);
 
-  a_grant_requested :
-  assert property (@(posedge clk) disable iff (!rst_n) (fc_alloc_grant & ~tr_alloc_req) == 4'b0);
+  a_pops_taken :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(
+      pops_taken
+  ) && $clog2(
+      pops_taken
+  ) <= ready_avail);
 
   a_idle_before_init :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !init_done |-> fc_alloc_grant == 4'b0 && free_ready == '0);
+      !init_done |-> fc_alloc_grant == 8'b0 && free_ready == '0 && pop_read == '0);
 
   a_init_done_holds :
   assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
 
+  // allocation handshake
   for (genvar pipe = 0; pipe < 4; pipe++) begin : g_pipe
-    a_delivery :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        fc_alloc_grant[pipe] |-> ##ALLOC_LATENCY fc_alloc_valid[pipe]);
+    a_count_legal :
+    assert property (@(posedge clk) disable iff (!rst_n) tr_alloc_count[pipe*2+:2] != 2'd3);
 
-    a_delivery_granted :
-    assert property (@(posedge clk) disable iff (!rst_n) fc_alloc_valid[pipe] |-> $past(
-        fc_alloc_grant[pipe], ALLOC_LATENCY
-    ));
+    a_grant_requested :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        fc_alloc_grant[pipe*2+:2] <= tr_alloc_count[pipe*2+:2]);
+
+    a_delivery :
+    assert property (@(posedge clk) disable iff (!rst_n) $past(
+        rst_n, 1
+    ) && $past(
+        rst_n, 2
+    ) |-> fc_alloc_valid[pipe*2+:2] == {$past(
+        fc_alloc_grant[pipe*2+:2], ALLOC_LATENCY
+    ) == 2'd2, $past(
+        fc_alloc_grant[pipe*2+:2], ALLOC_LATENCY
+    ) != 2'd0});
   end
 
   // free streams
-  a_free_one_ready :
-  assert property (@(posedge clk) disable iff (!rst_n) $onehot0(free_ready));
-
-  a_free_ready_valid :
-  assert property (@(posedge clk) disable iff (!rst_n) (free_ready & ~free_valid) == '0);
-
   for (genvar source = 0; source < SOURCES; source++) begin : g_source
     wire [FREE_W-1:0] run = free_runs[source*FREE_W+:FREE_W];
 
@@ -114,66 +119,130 @@ module sbm_free_cells_checker #(
     a_free_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
         free_valid[source] && init_done |-> ##[0:64] free_ready[source]);
+
+    a_merge_progress :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !buffer_empty[source] |-> ##[0:64] merge_take[source]);
+
+    a_merge_buffered :
+    assert property (@(posedge clk) disable iff (!rst_n) merge_take[source] |-> !buffer_empty[source]);
+
+    // heads merged together in one bank name one chunk, and the bank's pop if it has one
+    for (genvar other = source + 1; other < SOURCES; other++) begin : g_other
+      a_bank_one_chunk :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          merge_take[source] && merge_take[other] &&
+          buffer_runs[source*FREE_W+2+:4] == buffer_runs[other*FREE_W+2+:4] |->
+          buffer_runs[source*FREE_W+2+:CELL_W-2] == buffer_runs[other*FREE_W+2+:CELL_W-2]);
+    end
+
+    a_pop_one_chunk :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        merge_take[source] && pop_stage_valid_reg[buffer_runs[source*FREE_W+2+:4]] |->
+        pop_stage_local_reg[buffer_runs[source*FREE_W+2+:4]*LOCAL_W+:LOCAL_W] ==
+        buffer_runs[source*FREE_W+CELL_W-1-:LOCAL_W]);
   end
 
-  // chunk state pipeline
-  a_mask_port :
-  assert property (@(posedge clk) disable iff (!rst_n) !(pop_reads_mask && free_accept));
+endmodule
+
+module sbm_free_cells_bank_checker #(
+    parameter int LOCAL_W = 10
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic             sweep_write,
+    input logic             modify_valid_reg,
+    input logic             modify_pop_reg,
+    input logic             modify_old_listed,
+    input logic [      3:0] modify_old_mask,
+    input logic [      3:0] modify_mask_reg,
+    input logic             list_push,
+    input logic             pop_read,
+    input logic [LOCAL_W:0] list_count_reg
+);
+
+  localparam int DEPTH = 1 << LOCAL_W;
+
+  a_list_bound :
+  assert property (@(posedge clk) disable iff (!rst_n) list_count_reg <= DEPTH);
+
+  a_list_push_room :
+  assert property (@(posedge clk) disable iff (!rst_n) list_push |-> list_count_reg < DEPTH);
+
+  a_pop_needs_list :
+  assert property (@(posedge clk) disable iff (!rst_n) pop_read |-> list_count_reg != 0);
+
+  a_no_op_in_sweep :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      sweep_write |-> !modify_valid_reg && !pop_read);
 
   a_no_double_free :
   assert property (@(posedge clk) disable iff (!rst_n)
-      modify_free |-> (modify_old_mask & modify_mask_reg) == 4'b0);
+      modify_valid_reg |-> (modify_old_mask & modify_mask_reg) == 4'b0);
 
   a_pop_listed :
   assert property (@(posedge clk) disable iff (!rst_n)
-      modify_take |-> modify_old_listed && modify_old_mask != 4'b0);
+      modify_valid_reg && modify_pop_reg |-> modify_old_listed && modify_old_mask != 4'b0);
 
   a_listed_has_cells :
   assert property (@(posedge clk) disable iff (!rst_n)
-      modify_free |-> modify_old_listed || modify_old_mask == 4'b0);
+      modify_valid_reg |-> modify_old_listed == (modify_old_mask != 4'b0));
 
-  a_pop_needs_list :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_start |-> list_count_reg != 0);
-
-  a_slack_writers_apart :
+  a_free_has_cells :
   assert property (@(posedge clk) disable iff (!rst_n)
-      take_slack_cell && modify_take |-> take_queue != stage2_queue_reg);
+      modify_valid_reg && !modify_pop_reg |-> modify_mask_reg != 4'b0);
 
 endmodule
 
 bind sbm_free_cells sbm_free_cells_checker #(
-    .NUM_CELLS    (NUM_CELLS),
-    .CELL_W       (CELL_W),
-    .COUNT_W      (COUNT_W),
-    .FREE_W       (FREE_W),
-    .ALLOC_LATENCY(ALLOC_LATENCY)
+    .NUM_CELLS(NUM_CELLS),
+    .CELL_W   (CELL_W),
+    .COUNT_W  (COUNT_W),
+    .FREE_W   (FREE_W),
+    .LOCAL_W  (LOCAL_W)
 ) u_free_cells_checker (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .init_done          (init_done),
+    .tr_alloc_count     (tr_alloc_count),
+    .tr_alloc_queue     (tr_alloc_queue),
+    .fc_alloc_grant     (fc_alloc_grant),
+    .fc_alloc_valid     (fc_alloc_valid),
+    .dq_free_valid      (dq_free_valid),
+    .dq_free_run        (dq_free_run),
+    .fc_dq_free_ready   (fc_dq_free_ready),
+    .po_free_valid      (po_free_valid),
+    .po_free_run        (po_free_run),
+    .fc_po_free_ready   (fc_po_free_ready),
+    .credit_cells       (credit_reg[1]),
+    .fc_free_cells      (fc_free_cells),
+    .pop_read           (pop_read),
+    .pop_stage_valid_reg(pop_stage_valid_reg),
+    .list_nonempty      (list_nonempty),
+    .ready_count_reg    (ready_count_reg),
+    .in_flight_reg      (in_flight_reg),
+    .pops_taken         (pops_taken),
+    .pops_issued        (pops_issued),
+    .ready_avail        (ready_avail),
+    .pop_stage_local_reg(pop_stage_local_reg),
+    .buffer_empty       (buffer_empty),
+    .buffer_runs        (buffer_runs),
+    .merge_take         (merge_take)
+);
+
+bind sbm_free_cells_bank sbm_free_cells_bank_checker #(
+    .LOCAL_W(LOCAL_W)
+) u_free_cells_bank_checker (
     .clk              (clk),
     .rst_n            (rst_n),
-    .init_done        (init_done),
-    .tr_alloc_req     (tr_alloc_req),
-    .fc_alloc_grant   (fc_alloc_grant),
-    .fc_alloc_valid   (fc_alloc_valid),
-    .dq_free_valid    (dq_free_valid),
-    .dq_free_run      (dq_free_run),
-    .fc_dq_free_ready (fc_dq_free_ready),
-    .po_free_valid    (po_free_valid),
-    .po_free_run      (po_free_run),
-    .fc_po_free_ready (fc_po_free_ready),
-    .fc_credit_dequeue(fc_credit_dequeue),
-    .fc_credit_evict  (fc_credit_evict),
-    .fc_free_cells    (fc_free_cells),
-    .list_count_reg   (list_count_reg),
-    .list_push        (list_push),
-    .pop_start        (pop_start),
-    .pop_reads_mask   (pop_reads_mask),
-    .free_accept      (free_accept),
-    .modify_free      (modify_free),
-    .modify_take      (modify_take),
+    .sweep_write      (sweep_write),
+    .modify_valid_reg (modify_valid_reg),
+    .modify_pop_reg   (modify_pop_reg),
     .modify_old_listed(modify_old_listed),
     .modify_old_mask  (modify_old_mask),
     .modify_mask_reg  (modify_mask_reg),
-    .take_slack_cell  (take_slack_cell),
-    .take_queue       (take_queue),
-    .stage2_queue_reg (stage2_queue_reg)
+    .list_push        (list_push),
+    .pop_read         (pop_read),
+    .list_count_reg   (list_count_reg)
 );
