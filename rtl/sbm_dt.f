@@ -2,16 +2,20 @@
 -GPUSHOUT=0
 rtl/sbm_addr_tree.v
 rtl/sbm_admit.v
+rtl/sbm_admit_loop.v
+rtl/sbm_admit_step.v
 rtl/sbm_csr.v
 rtl/sbm_dequeue.v
 rtl/sbm_dequeue_port.v
 rtl/sbm_fifo.v
 rtl/sbm_free_cells.v
+rtl/sbm_free_cells_alloc.v
+rtl/sbm_free_cells_bank.v
 rtl/sbm_link_arbiter.v
 rtl/sbm_link_builder.v
 rtl/sbm_link_commit.v
-rtl/sbm_link_detach.v
 rtl/sbm_link_mem.v
+rtl/sbm_link_queues.v
 rtl/sbm_link_walk.v
 rtl/sbm_occupancy.v
 rtl/sbm_pushout.v

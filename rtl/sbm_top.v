@@ -65,101 +65,120 @@ module sbm_top #(
   localparam FREE_W = `SBM_FREE_W(CELL_W);
 
   // admission
-  wire                  init_done;
-  wire                  tree_afull;
-  wire [           3:0] adm_valid;
-  wire [          23:0] adm_queue;
-  wire [          27:0] adm_cells;
-  wire [          55:0] adm_length;
-  wire [           3:0] adm_claim_valid;
-  wire [          11:0] adm_claim_port;
-  wire [     4*8*7-1:0] adm_claim_take;
-  wire [           3:0] adm_surplus_valid;
-  wire [          23:0] adm_surplus_queue;
-  wire [          27:0] adm_surplus_cells;
-  wire [          63:0] adm_claim_pending;
-  wire [   COUNT_W-1:0] adm_free_count;
-  wire [           3:0] adm_stat_valid;
-  wire [          23:0] adm_stat_queue;
-  wire [          11:0] adm_stat_code;
+  wire                                               init_done;
+  wire                                               tree_afull;
+  wire [                                        3:0] adm_valid;
+  wire [                                       23:0] adm_queue;
+  wire [                                       27:0] adm_cells;
+  wire [                                       55:0] adm_length;
+  wire [                                COUNT_W-1:0] dec_free;
+  wire [                             64*COUNT_W-1:0] dec_queue_len;
+  wire [                             64*COUNT_W-1:0] dec_queue_elig;
+  wire [                              8*COUNT_W-1:0] dec_port_len;
+  wire [                 64*`SBM_WINDOW_COUNT_W-1:0] dec_window_pops;
+  wire [                                       63:0] dec_region_open;
+  wire [                       64*`SBM_BEYOND_W-1:0] dec_region_cells;
+  wire [                                        3:0] adm_claim_valid;
+  wire [                                       11:0] adm_claim_port;
+  wire [                       4*8*`SBM_NAMED_W-1:0] adm_claim_named;
+  wire [                      4*8*`SBM_BEYOND_W-1:0] adm_claim_beyond;
+  wire [                             4*8*CELL_W-1:0] adm_claim_first;
+  wire [                         4*8*`SBM_SEQ_W-1:0] adm_claim_seq;
+  wire                                               po_claim_afull;
+  wire [                                COUNT_W-1:0] adm_free_count;
+  wire [                                        3:0] adm_stat_valid;
+  wire [                                       23:0] adm_stat_queue;
+  wire [                                       11:0] adm_stat_code;
 
   // occupancy
-  wire [64*COUNT_W-1:0] occ_queue_len;
-  wire [64*COUNT_W-1:0] occ_queue_elig;
-  wire [ 8*COUNT_W-1:0] occ_port_len;
-  wire [   COUNT_W-1:0] occ_resv_unused;
-  wire [           7:0] occ_start_grant;
-  wire [           7:0] occ_start_valid;
-  wire [          47:0] occ_start_queue;
-  wire [          55:0] occ_start_cells;
+  wire [                             64*COUNT_W-1:0] occ_queue_len;
+  wire [                             64*COUNT_W-1:0] occ_queue_elig;
+  wire [                              8*COUNT_W-1:0] occ_port_len;
+  wire [64*`SBM_WINDOW_PACKETS*`SBM_PKT_CELLS_W-1:0] occ_window_cells;
+  wire [          64*`SBM_WINDOW_PACKETS*CELL_W-1:0] occ_window_first;
+  wire [                 64*`SBM_WINDOW_COUNT_W-1:0] occ_window_count;
+  wire [                                       63:0] occ_beyond_open;
+  wire [                          64*`SBM_SEQ_W-1:0] occ_commit_seq;
+  wire [                                COUNT_W-1:0] occ_resv_total;
+  wire [                             64*COUNT_W-1:0] occ_resv_own;
+  wire [                                        7:0] occ_start_grant;
+  wire [                                        7:0] occ_start_empty;
+  wire [                                        7:0] occ_start_valid;
+  wire [                                       47:0] occ_start_queue;
+  wire [                                       55:0] occ_start_cells;
+  wire [                                        7:0] occ_start_window;
 
   // free cells and tree
-  wire [           3:0] tr_alloc_req;
-  wire [          23:0] tr_alloc_queue;
-  wire [           3:0] fc_alloc_grant;
-  wire [           3:0] fc_alloc_valid;
-  wire [  4*CELL_W-1:0] fc_alloc_cell;
-  wire [           7:0] dq_free_valid;
-  wire [  8*FREE_W-1:0] dq_free_run;
-  wire [           7:0] fc_dq_free_ready;
-  wire                  po_free_valid;
-  wire [    FREE_W-1:0] po_free_run;
-  wire                  fc_po_free_ready;
-  wire [           4:0] fc_credit_dequeue;
-  wire [           4:0] fc_credit_evict;
-  wire [   COUNT_W-1:0] fc_free_cells;
+  wire [                                        7:0] tr_alloc_count;
+  wire [                                       23:0] tr_alloc_queue;
+  wire [                                        7:0] fc_alloc_grant;
+  wire [                                        7:0] fc_alloc_valid;
+  wire [                               8*CELL_W-1:0] fc_alloc_cell;
+  wire [                                        7:0] dq_free_valid;
+  wire [                               8*FREE_W-1:0] dq_free_run;
+  wire [                                        7:0] fc_dq_free_ready;
+  wire                                               po_free_valid;
+  wire [                                 FREE_W-1:0] po_free_run;
+  wire                                               fc_po_free_ready;
+  wire [                                COUNT_W-1:0] fc_free_cells;
 
   // link memory
-  wire [           3:0] lm_append_ready;
-  wire [           3:0] tr_append_valid;
-  wire [           7:0] tr_append_count;
-  wire [  4*CELL_W-1:0] tr_append_cell0;
-  wire [  4*CELL_W-1:0] tr_append_cell1;
-  wire [           3:0] tr_append_last;
-  wire [          23:0] tr_append_queue;
-  wire [          55:0] tr_append_length;
-  wire [           3:0] lm_commit_valid;
-  wire [          23:0] lm_commit_queue;
-  wire [          27:0] lm_commit_cells;
-  wire [          63:0] lm_head_valid;
-  wire [      64*7-1:0] lm_head_cells;
-  wire [           7:0] dq_start_req;
-  wire [          23:0] dq_start_class;
-  wire [           7:0] dq_detach_valid;
-  wire [          23:0] dq_detach_class;
-  wire [           7:0] lm_detach_done;
-  wire [          13:0] lm_detach_length;
-  wire [     RUN_W-1:0] lm_detach_first;
-  wire [    CELL_W-1:0] lm_detach_first_cell;
-  wire [    CELL_W-1:0] lm_detach_last_cell;
-  wire [     RUN_W-1:0] lm_detach_last;
-  wire [           7:0] dq_read_valid;
-  wire [  8*CELL_W-1:0] dq_read_addr;
-  wire [           7:0] lm_read_ready;
-  wire [           7:0] lm_read_valid;
-  wire [   8*RUN_W-1:0] lm_read_data;
-  wire                  po_evict_valid;
-  wire [           5:0] po_evict_queue;
-  wire                  lm_evict_ready;
-  wire                  lm_evict_run_valid;
-  wire [    FREE_W-1:0] lm_evict_run;
-  wire                  lm_evict_run_first;
-  wire [           6:0] lm_evict_cells;
+  wire [                                        3:0] lm_append_ready;
+  wire [                                        3:0] tr_append_valid;
+  wire [                                        7:0] tr_append_count;
+  wire [                               4*CELL_W-1:0] tr_append_cell0;
+  wire [                               4*CELL_W-1:0] tr_append_cell1;
+  wire [                                        3:0] tr_append_last;
+  wire [                                       23:0] tr_append_queue;
+  wire [                                       55:0] tr_append_length;
+  wire [                                       63:0] lm_head_valid;
+  wire [                                   64*7-1:0] lm_head_cells;
+  wire [                              64*CELL_W-1:0] lm_head_first_cell;
+  wire [                                  64*14-1:0] lm_head_length;
+  wire [                                   64*2-1:0] lm_head_first_count;
+  wire [                              64*CELL_W-1:0] lm_head_second_cell;
+  wire [                              64*CELL_W-1:0] lm_head_last_cell;
+  wire [                                   64*2-1:0] lm_head_last_count;
+  wire [                                        7:0] dq_start_req;
+  wire [                                       23:0] dq_start_class;
+  wire [                                        7:0] dq_read_valid;
+  wire [                               8*CELL_W-1:0] dq_read_addr;
+  wire [                                        7:0] lm_read_ready;
+  wire [                                        7:0] lm_read_valid;
+  wire [                                8*RUN_W-1:0] lm_read_data;
 
-  // push-out reports
-  wire [           3:0] po_report_valid;
-  wire [          23:0] po_report_queue;
-  wire [          27:0] po_report_cells;
+  // push-out engine and its walks
+  wire [                                       63:0] po_queue_busy;
+  wire                                               po_walk_valid;
+  wire                                               lm_walk_ready;
+  wire [                                        5:0] po_walk_queue;
+  wire [                           `SBM_NAMED_W-1:0] po_walk_named;
+  wire [                          `SBM_BEYOND_W-1:0] po_walk_beyond;
+  wire [                                 CELL_W-1:0] po_walk_first;
+  wire [                             `SBM_SEQ_W-1:0] po_walk_seq;
+  wire                                               lm_walk_done;
+  wire                                               lm_evict_run_valid;
+  wire                                               po_evict_run_ready;
+  wire [                                 FREE_W-1:0] lm_evict_run;
+  wire                                               lm_evict_packet_valid;
+  wire [                                 CELL_W-1:0] lm_evict_packet_cell;
+  wire [                                        6:0] lm_evict_packet_cells;
+  wire [                                        3:0] po_report_valid;
+  wire [                                       23:0] po_report_queue;
+  wire [                                        3:0] po_report_beyond;
+  wire [                       4*`SBM_COVERED_W-1:0] po_report_covered;
+  wire [                       4*`SBM_SURPLUS_W-1:0] po_report_surplus;
 
   // control
-  wire [      8*17-1:0] csr_resv;
-  wire [       8*4-1:0] csr_alpha;
-  wire [           7:0] stats_read_addr;
-  wire [          31:0] stats_read_data;
+  wire [                          8*`SBM_RESV_W-1:0] csr_resv;
+  wire [                         8*`SBM_ALPHA_W-1:0] csr_alpha;
+  wire [                                        7:0] stats_read_addr;
+  wire [                                       31:0] stats_read_data;
 
   sbm_admit #(
-      .NUM_CELLS(NUM_CELLS),
-      .PUSHOUT  (PUSHOUT)
+      .NUM_CELLS   (NUM_CELLS),
+      .PUSHOUT     (PUSHOUT),
+      .READ_LATENCY(READ_LATENCY)
   ) admit (
       .clk                   (clk),
       .rst_n                 (rst_n),
@@ -176,29 +195,50 @@ module sbm_top #(
       .occ_queue_len         (occ_queue_len),
       .occ_queue_elig        (occ_queue_elig),
       .occ_port_len          (occ_port_len),
-      .occ_resv_unused       (occ_resv_unused),
+      .occ_window_cells      (occ_window_cells),
+      .occ_window_first      (occ_window_first),
+      .occ_window_count      (occ_window_count),
+      .occ_beyond_open       (occ_beyond_open),
+      .occ_commit_seq        (occ_commit_seq),
       .occ_start_valid       (occ_start_valid),
       .occ_start_queue       (occ_start_queue),
       .occ_start_cells       (occ_start_cells),
+      .occ_start_window      (occ_start_window),
+      .occ_resv_total        (occ_resv_total),
+      .occ_resv_own          (occ_resv_own),
       .csr_resv              (csr_resv),
       .csr_alpha             (csr_alpha),
+      .m_deq_valid           (m_deq_valid),
+      .m_deq_ready           (m_deq_ready),
+      .m_deq_empty           (m_deq_empty),
       .po_report_valid       (po_report_valid),
-      .po_report_queue       (po_report_queue),
-      .po_report_cells       (po_report_cells),
-      .fc_credit_dequeue     (fc_credit_dequeue),
-      .fc_credit_evict       (fc_credit_evict),
+      .po_report_beyond      (po_report_beyond),
+      .po_report_surplus     (po_report_surplus),
       .tree_afull            (tree_afull),
+      .po_claim_afull        (po_claim_afull),
+      .dec_free              (dec_free),
+      .dec_queue_len         (dec_queue_len),
+      .dec_queue_elig        (dec_queue_elig),
+      .dec_port_len          (dec_port_len),
+      .dec_window_pops       (dec_window_pops),
+      .dec_region_open       (dec_region_open),
+      .dec_region_cells      (dec_region_cells),
+      // verilator lint_off PINCONNECTEMPTY
+      // decisions are observed only by the decision-path testbenches
+      .dec_claim_valid       (),
+      .dec_claim_port        (),
+      .dec_claim_taken       (),
+      // verilator lint_on PINCONNECTEMPTY
       .adm_valid             (adm_valid),
       .adm_queue             (adm_queue),
       .adm_cells             (adm_cells),
       .adm_length            (adm_length),
       .adm_claim_valid       (adm_claim_valid),
       .adm_claim_port        (adm_claim_port),
-      .adm_claim_take        (adm_claim_take),
-      .adm_surplus_valid     (adm_surplus_valid),
-      .adm_surplus_queue     (adm_surplus_queue),
-      .adm_surplus_cells     (adm_surplus_cells),
-      .adm_claim_pending     (adm_claim_pending),
+      .adm_claim_named       (adm_claim_named),
+      .adm_claim_beyond      (adm_claim_beyond),
+      .adm_claim_first       (adm_claim_first),
+      .adm_claim_seq         (adm_claim_seq),
       .adm_free_count        (adm_free_count),
       .adm_stat_valid        (adm_stat_valid),
       .adm_stat_queue        (adm_stat_queue),
@@ -206,58 +246,69 @@ module sbm_top #(
   );
 
   sbm_occupancy #(
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS(NUM_CELLS),
+      .PUSHOUT  (PUSHOUT)
   ) occupancy (
       .clk              (clk),
       .rst_n            (rst_n),
-      .adm_valid        (adm_valid),
-      .adm_queue        (adm_queue),
-      .adm_cells        (adm_cells),
-      .adm_claim_valid  (adm_claim_valid),
-      .adm_claim_port   (adm_claim_port),
-      .adm_claim_take   (adm_claim_take),
-      .adm_surplus_valid(adm_surplus_valid),
-      .adm_surplus_queue(adm_surplus_queue),
-      .adm_surplus_cells(adm_surplus_cells),
-      .lm_commit_valid  (lm_commit_valid),
-      .lm_commit_queue  (lm_commit_queue),
-      .lm_commit_cells  (lm_commit_cells),
+      .dec_queue_len    (dec_queue_len),
+      .dec_queue_elig   (dec_queue_elig),
+      .dec_port_len     (dec_port_len),
+      .dec_window_pops  (dec_window_pops),
+      .dec_region_open  (dec_region_open),
+      .dec_region_cells (dec_region_cells),
+      .tr_append_valid  (tr_append_valid),
+      .tr_append_last   (tr_append_last),
+      .tr_append_queue  (tr_append_queue),
+      .tr_append_length (tr_append_length),
+      .tr_append_cell0  (tr_append_cell0),
+      .po_report_valid  (po_report_valid),
+      .po_report_queue  (po_report_queue),
+      .po_report_beyond (po_report_beyond),
+      .po_report_covered(po_report_covered),
+      .po_report_surplus(po_report_surplus),
       .lm_head_valid    (lm_head_valid),
       .lm_head_cells    (lm_head_cells),
       .dq_start_req     (dq_start_req),
       .dq_start_class   (dq_start_class),
       .occ_start_grant  (occ_start_grant),
+      .occ_start_empty  (occ_start_empty),
       .occ_start_valid  (occ_start_valid),
       .occ_start_queue  (occ_start_queue),
       .occ_start_cells  (occ_start_cells),
+      .occ_start_window (occ_start_window),
       .csr_resv         (csr_resv),
       .occ_queue_len    (occ_queue_len),
       .occ_queue_elig   (occ_queue_elig),
       .occ_port_len     (occ_port_len),
-      .occ_resv_unused  (occ_resv_unused),
+      .occ_window_cells (occ_window_cells),
+      .occ_window_first (occ_window_first),
+      .occ_window_count (occ_window_count),
+      .occ_beyond_open  (occ_beyond_open),
+      .occ_commit_seq   (occ_commit_seq),
+      .occ_resv_total   (occ_resv_total),
+      .occ_resv_own     (occ_resv_own),
       .m_queue_nonempty (m_queue_nonempty)
   );
 
   sbm_free_cells #(
       .NUM_CELLS(NUM_CELLS)
   ) free_cells (
-      .clk              (clk),
-      .rst_n            (rst_n),
-      .init_done        (init_done),
-      .tr_alloc_req     (tr_alloc_req),
-      .tr_alloc_queue   (tr_alloc_queue),
-      .fc_alloc_grant   (fc_alloc_grant),
-      .fc_alloc_valid   (fc_alloc_valid),
-      .fc_alloc_cell    (fc_alloc_cell),
-      .dq_free_valid    (dq_free_valid),
-      .dq_free_run      (dq_free_run),
-      .fc_dq_free_ready (fc_dq_free_ready),
-      .po_free_valid    (po_free_valid),
-      .po_free_run      (po_free_run),
-      .fc_po_free_ready (fc_po_free_ready),
-      .fc_credit_dequeue(fc_credit_dequeue),
-      .fc_credit_evict  (fc_credit_evict),
-      .fc_free_cells    (fc_free_cells)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (init_done),
+      .tr_alloc_count  (tr_alloc_count),
+      .tr_alloc_queue  (tr_alloc_queue),
+      .fc_alloc_grant  (fc_alloc_grant),
+      .fc_alloc_valid  (fc_alloc_valid),
+      .fc_alloc_cell   (fc_alloc_cell),
+      .dq_free_valid   (dq_free_valid),
+      .dq_free_run     (dq_free_run),
+      .fc_dq_free_ready(fc_dq_free_ready),
+      .po_free_valid   (po_free_valid),
+      .po_free_run     (po_free_run),
+      .fc_po_free_ready(fc_po_free_ready),
+      .fc_free_cells   (fc_free_cells)
   );
 
   sbm_addr_tree #(
@@ -270,7 +321,7 @@ module sbm_top #(
       .adm_cells       (adm_cells),
       .adm_length      (adm_length),
       .tree_afull      (tree_afull),
-      .tr_alloc_req    (tr_alloc_req),
+      .tr_alloc_count  (tr_alloc_count),
       .tr_alloc_queue  (tr_alloc_queue),
       .fc_alloc_grant  (fc_alloc_grant),
       .fc_alloc_valid  (fc_alloc_valid),
@@ -294,79 +345,83 @@ module sbm_top #(
   sbm_link_mem #(
       .NUM_CELLS(NUM_CELLS)
   ) link_mem (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .lm_append_ready     (lm_append_ready),
-      .tr_append_valid     (tr_append_valid),
-      .tr_append_count     (tr_append_count),
-      .tr_append_cell0     (tr_append_cell0),
-      .tr_append_cell1     (tr_append_cell1),
-      .tr_append_last      (tr_append_last),
-      .tr_append_queue     (tr_append_queue),
-      .tr_append_length    (tr_append_length),
-      .lm_commit_valid     (lm_commit_valid),
-      .lm_commit_queue     (lm_commit_queue),
-      .lm_commit_cells     (lm_commit_cells),
-      .lm_head_valid       (lm_head_valid),
-      .lm_head_cells       (lm_head_cells),
-      .dq_detach_valid     (dq_detach_valid),
-      .dq_detach_class     (dq_detach_class),
-      .lm_detach_done      (lm_detach_done),
-      .lm_detach_length    (lm_detach_length),
-      .lm_detach_first     (lm_detach_first),
-      .lm_detach_first_cell(lm_detach_first_cell),
-      .lm_detach_last_cell (lm_detach_last_cell),
-      .lm_detach_last      (lm_detach_last),
-      .dq_read_valid       (dq_read_valid),
-      .dq_read_addr        (dq_read_addr),
-      .lm_read_ready       (lm_read_ready),
-      .lm_read_valid       (lm_read_valid),
-      .lm_read_data        (lm_read_data),
-      .po_evict_valid      (po_evict_valid),
-      .po_evict_queue      (po_evict_queue),
-      .lm_evict_ready      (lm_evict_ready),
-      .lm_evict_run_valid  (lm_evict_run_valid),
-      .lm_evict_run        (lm_evict_run),
-      .lm_evict_run_first  (lm_evict_run_first),
-      .lm_evict_cells      (lm_evict_cells)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lm_append_ready      (lm_append_ready),
+      .tr_append_valid      (tr_append_valid),
+      .tr_append_count      (tr_append_count),
+      .tr_append_cell0      (tr_append_cell0),
+      .tr_append_cell1      (tr_append_cell1),
+      .tr_append_last       (tr_append_last),
+      .tr_append_queue      (tr_append_queue),
+      .tr_append_length     (tr_append_length),
+      .lm_head_valid        (lm_head_valid),
+      .lm_head_cells        (lm_head_cells),
+      .lm_head_first_cell   (lm_head_first_cell),
+      .lm_head_length       (lm_head_length),
+      .lm_head_first_count  (lm_head_first_count),
+      .lm_head_second_cell  (lm_head_second_cell),
+      .lm_head_last_cell    (lm_head_last_cell),
+      .lm_head_last_count   (lm_head_last_count),
+      .occ_start_valid      (occ_start_valid),
+      .occ_start_queue      (occ_start_queue),
+      .po_queue_busy        (po_queue_busy),
+      .dq_read_valid        (dq_read_valid),
+      .dq_read_addr         (dq_read_addr),
+      .lm_read_ready        (lm_read_ready),
+      .lm_read_valid        (lm_read_valid),
+      .lm_read_data         (lm_read_data),
+      .po_walk_valid        (po_walk_valid),
+      .lm_walk_ready        (lm_walk_ready),
+      .po_walk_queue        (po_walk_queue),
+      .po_walk_named        (po_walk_named),
+      .po_walk_beyond       (po_walk_beyond),
+      .po_walk_first        (po_walk_first),
+      .po_walk_seq          (po_walk_seq),
+      .lm_walk_done         (lm_walk_done),
+      .lm_evict_run_valid   (lm_evict_run_valid),
+      .po_evict_run_ready   (po_evict_run_ready),
+      .lm_evict_run         (lm_evict_run),
+      .lm_evict_packet_valid(lm_evict_packet_valid),
+      .lm_evict_packet_cell (lm_evict_packet_cell),
+      .lm_evict_packet_cells(lm_evict_packet_cells)
   );
 
   sbm_dequeue #(
       .NUM_CELLS   (NUM_CELLS),
       .READ_LATENCY(READ_LATENCY)
   ) dequeue (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .init_done           (init_done),
-      .s_deq_valid         (s_deq_valid),
-      .s_deq_ready         (s_deq_ready),
-      .s_deq_class         (s_deq_class),
-      .m_deq_valid         (m_deq_valid),
-      .m_deq_ready         (m_deq_ready),
-      .m_deq_cell          (m_deq_cell),
-      .m_deq_first         (m_deq_first),
-      .m_deq_last          (m_deq_last),
-      .m_deq_length        (m_deq_length),
-      .m_deq_empty         (m_deq_empty),
-      .dq_start_req        (dq_start_req),
-      .dq_start_class      (dq_start_class),
-      .occ_start_grant     (occ_start_grant),
-      .dq_detach_valid     (dq_detach_valid),
-      .dq_detach_class     (dq_detach_class),
-      .lm_detach_done      (lm_detach_done),
-      .lm_detach_length    (lm_detach_length),
-      .lm_detach_first     (lm_detach_first),
-      .lm_detach_first_cell(lm_detach_first_cell),
-      .lm_detach_last_cell (lm_detach_last_cell),
-      .lm_detach_last      (lm_detach_last),
-      .dq_read_valid       (dq_read_valid),
-      .dq_read_addr        (dq_read_addr),
-      .lm_read_ready       (lm_read_ready),
-      .lm_read_valid       (lm_read_valid),
-      .lm_read_data        (lm_read_data),
-      .dq_free_valid       (dq_free_valid),
-      .dq_free_run         (dq_free_run),
-      .fc_dq_free_ready    (fc_dq_free_ready)
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .init_done          (init_done),
+      .s_deq_valid        (s_deq_valid),
+      .s_deq_ready        (s_deq_ready),
+      .s_deq_class        (s_deq_class),
+      .m_deq_valid        (m_deq_valid),
+      .m_deq_ready        (m_deq_ready),
+      .m_deq_cell         (m_deq_cell),
+      .m_deq_first        (m_deq_first),
+      .m_deq_last         (m_deq_last),
+      .m_deq_length       (m_deq_length),
+      .m_deq_empty        (m_deq_empty),
+      .dq_start_req       (dq_start_req),
+      .dq_start_class     (dq_start_class),
+      .occ_start_grant    (occ_start_grant),
+      .occ_start_empty    (occ_start_empty),
+      .lm_head_first_cell (lm_head_first_cell),
+      .lm_head_length     (lm_head_length),
+      .lm_head_first_count(lm_head_first_count),
+      .lm_head_second_cell(lm_head_second_cell),
+      .lm_head_last_cell  (lm_head_last_cell),
+      .lm_head_last_count (lm_head_last_count),
+      .dq_read_valid      (dq_read_valid),
+      .dq_read_addr       (dq_read_addr),
+      .lm_read_ready      (lm_read_ready),
+      .lm_read_valid      (lm_read_valid),
+      .lm_read_data       (lm_read_data),
+      .dq_free_valid      (dq_free_valid),
+      .dq_free_run        (dq_free_run),
+      .fc_dq_free_ready   (fc_dq_free_ready)
   );
 
   // build selection
@@ -375,49 +430,81 @@ module sbm_top #(
       sbm_pushout #(
           .NUM_CELLS(NUM_CELLS)
       ) pushout (
-          .clk               (clk),
-          .rst_n             (rst_n),
-          .adm_claim_pending (adm_claim_pending),
-          .po_evict_valid    (po_evict_valid),
-          .po_evict_queue    (po_evict_queue),
-          .lm_evict_ready    (lm_evict_ready),
-          .lm_evict_run_valid(lm_evict_run_valid),
-          .lm_evict_run      (lm_evict_run),
-          .lm_evict_run_first(lm_evict_run_first),
-          .lm_evict_cells    (lm_evict_cells),
-          .m_evict_valid     (m_evict_valid),
-          .m_evict_queue     (m_evict_queue),
-          .m_evict_cell      (m_evict_cell),
-          .m_evict_cells     (m_evict_cells),
-          .po_report_valid   (po_report_valid),
-          .po_report_queue   (po_report_queue),
-          .po_report_cells   (po_report_cells),
-          .po_free_valid     (po_free_valid),
-          .po_free_run       (po_free_run),
-          .fc_po_free_ready  (fc_po_free_ready)
+          .clk                  (clk),
+          .rst_n                (rst_n),
+          .adm_claim_valid      (adm_claim_valid),
+          .adm_claim_port       (adm_claim_port),
+          .adm_claim_named      (adm_claim_named),
+          .adm_claim_beyond     (adm_claim_beyond),
+          .adm_claim_first      (adm_claim_first),
+          .adm_claim_seq        (adm_claim_seq),
+          .po_claim_afull       (po_claim_afull),
+          .po_queue_busy        (po_queue_busy),
+          .po_walk_valid        (po_walk_valid),
+          .lm_walk_ready        (lm_walk_ready),
+          .po_walk_queue        (po_walk_queue),
+          .po_walk_named        (po_walk_named),
+          .po_walk_beyond       (po_walk_beyond),
+          .po_walk_first        (po_walk_first),
+          .po_walk_seq          (po_walk_seq),
+          .lm_walk_done         (lm_walk_done),
+          .lm_evict_run_valid   (lm_evict_run_valid),
+          .po_evict_run_ready   (po_evict_run_ready),
+          .lm_evict_run         (lm_evict_run),
+          .lm_evict_packet_valid(lm_evict_packet_valid),
+          .lm_evict_packet_cell (lm_evict_packet_cell),
+          .lm_evict_packet_cells(lm_evict_packet_cells),
+          .m_evict_valid        (m_evict_valid),
+          .m_evict_queue        (m_evict_queue),
+          .m_evict_cell         (m_evict_cell),
+          .m_evict_cells        (m_evict_cells),
+          .po_report_valid      (po_report_valid),
+          .po_report_queue      (po_report_queue),
+          .po_report_beyond     (po_report_beyond),
+          .po_report_covered    (po_report_covered),
+          .po_report_surplus    (po_report_surplus),
+          .po_free_valid        (po_free_valid),
+          .po_free_run          (po_free_run),
+          .fc_po_free_ready     (fc_po_free_ready)
       );
     end else begin : gen_no_pushout
       // drop-tail build: no claims are ever made, so nothing is evicted
-      assign po_evict_valid  = 1'b0;
-      assign po_evict_queue  = 6'd0;
-      assign m_evict_valid   = 4'd0;
-      assign m_evict_queue   = 24'd0;
-      assign m_evict_cell    = {4 * CELL_W{1'b0}};
-      assign m_evict_cells   = 28'd0;
-      assign po_report_valid = 4'd0;
-      assign po_report_queue = 24'd0;
-      assign po_report_cells = 28'd0;
-      assign po_free_valid   = 1'b0;
-      assign po_free_run     = {FREE_W{1'b0}};
+      assign po_claim_afull     = 1'b0;
+      assign po_queue_busy      = 64'd0;
+      assign po_walk_valid      = 1'b0;
+      assign po_walk_queue      = 6'd0;
+      assign po_walk_named      = {`SBM_NAMED_W{1'b0}};
+      assign po_walk_beyond     = {`SBM_BEYOND_W{1'b0}};
+      assign po_walk_first      = {CELL_W{1'b0}};
+      assign po_walk_seq        = {`SBM_SEQ_W{1'b0}};
+      assign po_evict_run_ready = 1'b1;
+      assign m_evict_valid      = 4'd0;
+      assign m_evict_queue      = 24'd0;
+      assign m_evict_cell       = {4 * CELL_W{1'b0}};
+      assign m_evict_cells      = 28'd0;
+      assign po_report_valid    = 4'd0;
+      assign po_report_queue    = 24'd0;
+      assign po_report_beyond   = 4'd0;
+      assign po_report_covered  = {4 * `SBM_COVERED_W{1'b0}};
+      assign po_report_surplus  = {4 * `SBM_SURPLUS_W{1'b0}};
+      assign po_free_valid      = 1'b0;
+      assign po_free_run        = {FREE_W{1'b0}};
 
-      // eviction port and claim flags have no reader in this build
-      wire unused_pushout_inputs = ^{adm_claim_pending,
+      // claim and walk signals have no reader in this build
+      wire unused_pushout_inputs = ^{adm_claim_valid,
+                                     adm_claim_port,
+                                     adm_claim_named,
+                                     adm_claim_beyond,
+                                     adm_claim_first,
+                                     adm_claim_seq,
                                      fc_po_free_ready,
-                                     lm_evict_ready,
+                                     lm_walk_ready,
+                                     lm_walk_done,
                                      lm_evict_run_valid,
                                      lm_evict_run,
-                                     lm_evict_run_first,
-                                     lm_evict_cells};
+                                     lm_evict_packet_valid,
+                                     lm_evict_packet_cell,
+                                     lm_evict_packet_cells};
     end
   endgenerate
 
