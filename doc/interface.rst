@@ -132,9 +132,9 @@ Verdicts
 ~~~~~~~~
 
 Every descriptor handshake produces exactly one verdict on the same pipe, in
-descriptor order, one cycle or more and at most eight cycles after its
-handshake. The verdict stream has no backpressure. In the present
-implementation the verdict appears exactly two cycles after the handshake.
+descriptor order. The verdict of a descriptor accepted in cycle ``t`` appears
+in cycle ``t + 4`` (``VERDICT_LATENCY`` = 4), for every arrival. The verdict
+stream has no backpressure.
 
 Write addresses
 ~~~~~~~~~~~~~~~
@@ -156,15 +156,55 @@ its verdict.
 
 A packet is *in flight* from its verdict until its last address is accepted.
 It then *commits*: it is appended to the tail of its queue and becomes
-eligible for dequeue and eviction. A commit takes effect no later than
-``COMMIT_WINDOW`` = 2048 cycles after the last address handshake. Packets of
-one queue commit in the order of their last-address handshakes, and packets
-whose last addresses are accepted in the same cycle on several pipes commit
-in pipe order. Queue order is commit order. The order in which the block
-delivers addresses to different pipes is free.
+eligible for dequeue and eviction from the state that the admission policy
+gives for a commit (``S(c+1)`` for a last address accepted in cycle ``c``).
+Packets of one queue commit in the order of their last-address handshakes,
+and packets whose last addresses are accepted in the same cycle on several
+pipes commit in pipe order. Queue order is commit order. The order in which
+the block delivers addresses to different pipes is free.
 
 Admission policy (SBM-PO)
 -------------------------
+
+Decision cycles
+~~~~~~~~~~~~~~~
+
+A descriptor accepted in cycle ``t`` is decided in cycle ``t + 2``, its
+decision cycle, and its verdict appears in cycle ``t + 4``. Decisions are
+exact on a state that is defined cycle by cycle. ``S(X)`` is the state after
+decision cycle ``X``. Decision cycle ``X`` starts from ``S(X-1)``, applies the
+dequeue starts granted in cycle ``X`` (see Dequeue), and then decides the
+arrivals of cycle ``X`` in pipe order, pipe 0 first. Each arrival sees the
+state left by the one before it.
+
+Events seen at the ports enter the state in fixed cycles. Every delay in the
+following table is exact, not a bound.
+
+=============== ========================================= =========================================
+Event           Seen at the ports in cycle                Part of the state
+=============== ========================================= =========================================
+Commit          ``c``, the last ``m_wr`` handshake of     ``S(c+1)``, so the decisions and starts
+                the packet                                of cycle ``c + 2`` see it
+Dequeue free    ``h``, a non-empty ``m_deq`` handshake    ``F`` rises by one in
+                                                          ``S(h + READ_LATENCY + 1)``
+Beyond report   ``e``, the ``m_evict`` event of a packet  Its cover and surplus in ``S(e+1)``
+                evicted for a beyond-window claim
+Register write  ``w``, the APB access phase of a          Decisions from cycle ``w + 2`` on
+                ``RESV`` or ``ALPHA`` write
+Dequeue start   ``g``, two cycles before the first beat   Applied in cycle ``g``, before the
+                                                          arrivals of that cycle
+=============== ========================================= =========================================
+
+The held-back reservation total ``U`` and an arrival's own share ``own`` are
+computed, for the decisions of cycle ``X``, from ``len(q)`` in ``S(X-4)`` and
+the reservations used by the decisions of cycle ``X-4`` (``RESV_LAG`` = 4).
+
+``F`` counts budget, not physical cells. Frees and surplus enter ``F`` in the
+cycles above, and an address delivery may wait until the free-cell manager
+holds the cell. Nothing about ``F`` depends on when cells reach the free list.
+
+After reset and the initialization sweep every queue is empty,
+``F = NUM_CELLS``, and there are no window entries and no claims.
 
 State
 ~~~~~
@@ -174,36 +214,47 @@ The policy is defined on the following state.
 * ``F``, the free count: cells that are free and not promised to an admitted
   packet.
 * For each queue ``q``, its length ``len(q)``: cells of the packets admitted
-  to ``q`` (in flight or committed) whose dequeue has not started, less the
-  cells claimed from ``q`` (below) and less the cells of packets evicted from
-  ``q`` beyond those claims.
-* For each queue, its eligible cells ``elig(q)``: cells of committed packets
-  of ``q`` whose dequeue has not started, less the cells claimed from ``q``
-  and less the cells of packets evicted from ``q`` beyond those claims. The
-  claimed cells are the last cells of the queue. ``elig(q)`` never exceeds
-  ``len(q)``.
+  to ``q`` (in flight or committed) that are neither started nor claimed.
+* For each queue, its eligible cells ``elig(q)``: cells of the committed
+  packets of ``q`` that are part of the state and are neither started nor
+  claimed. A packet with at least one such cell is an eligible packet, and
+  the eligible packets of a queue are kept in commit order. ``elig(q)`` never
+  exceeds ``len(q)``.
+* For each queue, its window ``W(q)`` (below) and ``O(q)``, the eligible cells
+  outside the window, which is ``elig(q)`` less the cells of the window's
+  packets.
+* For each queue, its outstanding beyond-window cells ``X(q)`` and, while
+  ``X(q) > 0``, ``cells_below(q)`` (see Claimed region).
+* For each queue, ``commit_seq(q)``, the number of packets committed to ``q``
+  since reset, modulo 2^16.
 * For each port ``p``, its length ``plen(p)``, the sum of ``len`` over its
   eight queues.
-* For each queue, its outstanding claim ``claim(q)``: cells claimed from ``q``
-  that evictions have not yet covered.
 * For each class ``c``, the reservation ``resv(c)`` from the ``RESV``
   registers. Each of the eight queues of class ``c`` has a reserved minimum of
   ``resv(c)`` cells.
 * The held-back reservation total ``U``, the sum over queues of
-  ``max(0, resv(class(q)) - len(q))``.
+  ``max(0, resv(class(q)) - len(q))``, with the lag given above.
+
+Windows
+~~~~~~~
+
+The window of a queue holds its newest eligible unclaimed packets, at most
+``WINDOW_PACKETS`` = 16, each as its first cell and its cell count. A commit
+pushes its packet on top. When the window then holds 17 entries, the oldest
+entry leaves it. That packet stays eligible but is outside the window, and
+the window is never refilled from below. A claim pops entries from the top. A
+start of a packet that is in the window removes its entry from the bottom.
 
 Decision
 ~~~~~~~~
 
-Arrivals are decided one at a time. The four arrivals decided in one cycle go
-in pipe order, each seeing the state left by the one before it. For an
-arrival of ``n`` cells to queue ``a`` on port ``pa`` with class ``ca``:
+For an arrival of ``n`` cells to queue ``a`` on port ``pa`` with class
+``ca``:
 
 1. A malformed descriptor gets ``DROP_MALFORMED`` and changes nothing else.
 2. The visible free count is ``vis = F - (U - own)``, clamped to the range
    ``[0, F]``, where ``own = max(0, resv(ca) - len(a))``. ``U`` and ``own``
-   are taken from one snapshot, which may be up to ``RESV_WINDOW`` = 4 cycles
-   old.
+   carry the lag given above.
 3. If ``vis >= n`` the verdict is ``ADMIT``. ``F`` falls by ``n`` and
    ``len(a)`` rises by ``n``.
 4. Otherwise the deficit is ``d = n - vis``. The victim port ``v`` is the port
@@ -213,91 +264,104 @@ arrival of ``n`` cells to queue ``a`` on port ``pa`` with class ``ca``:
    classes below ``ca`` when ``v == pa``.
 6. Each allowed class ``c`` offers ``offer(c)`` cells of queue
    ``q = v * 8 + c``. With ``resv(c) = 0`` the offer is ``elig(q)``. With a
-   reservation the offer is ``max(0, min(elig(q), len(q) - resv(c) - 71))``,
-   so that whole-packet eviction, which overshoots a claim by at most 71
-   cells, never takes the queue below its reservation.
+   reservation the offer is ``max(0, min(elig(q), len(q) - resv(c) - 71))``.
+   While ``X(q) > 0`` the offer is further limited to the cells of the window
+   of ``q``.
 7. If the offers of the allowed classes add up to less than ``d`` the verdict
    is ``DROP_POLICY`` and nothing changes.
 8. Otherwise the verdict is ``ADMIT_PUSHOUT``. The allowed classes are taken
-   from the lowest upward. Each takes ``take(c) = min(offer(c), rest)`` where
-   ``rest`` is the part of ``d`` not yet taken, until ``d`` is covered.
-   ``claim(q)`` rises by ``take(c)``, ``len(q)`` and ``elig(q)`` fall by
-   ``take(c)``, ``F`` falls by ``vis``, and ``len(a)`` rises by ``n``. The
-   verdict names ``v`` and the lowest class with a non-zero take. A claim may
-   span any number of classes, so a 72-cell arrival can take from two or more.
+   from the lowest upward while part of ``d`` is still uncovered. Class ``c``
+   claims from ``q = v * 8 + c`` as follows.
+
+   a. While ``d`` is not covered, the class has taken less than ``offer(c)``
+      and the window of ``q`` holds an entry, the top entry is popped. Its
+      packet is named by this claim, and the class takes all its cells.
+   b. If ``d`` is still not covered and the class has taken less than
+      ``offer(c)``, the window is empty. The class then takes
+      ``x = min(rest, offer(c) - taken)`` beyond-window cells, where ``rest``
+      is the uncovered part of ``d``. ``X(q)`` rises by ``x`` and the claimed
+      region of ``q`` is set (see Claimed region).
+
+   ``len(q)``, ``elig(q)`` and ``plen(v)`` fall by the class's take. The
+   surplus is the total take less ``d``, 0 to 71 cells, because only the last
+   named packet can overshoot. ``F`` becomes ``F - vis + surplus``, and
+   ``len(a)`` and ``plen(pa)`` rise by ``n``. The verdict names ``v`` and the
+   lowest class with a non-zero take.
+
+The surplus of named packets is free budget at once, so the next arrival of
+the same cycle can use it. A claim may span any number of classes, so a
+72-cell arrival can take from two or more.
+
+Claimed region
+~~~~~~~~~~~~~~
+
+When step 8b takes ``x`` cells from a queue whose ``X(q)`` was 0, the region
+is the top ``x`` cells of the cells outside the window, and
+``cells_below(q) = O(q) - x`` with ``O(q)`` taken before the claim. While the
+region exists, packets that leave the window land above it, so they add to
+``O(q)`` and not to ``cells_below(q)``. Step 6 limits every offer of ``q`` to
+its window, so a second beyond-window claim on ``q`` cannot happen before
+``X(q)`` is back at 0. A packet that holds the lowest cells of the region and
+cells below it is the straddler. Its cells below the region stay in
+``elig(q)``, and it stays an eligible packet, until its eviction report
+enters the state in ``S(e+1)``.
 
 Evictions
 ~~~~~~~~~
 
-Claims are served by evicting whole committed packets from the tail of the
-claimed queue. While ``claim(q) > 0`` the block evicts the packet at the tail
-of ``q``. For an evicted packet of ``c`` cells, ``use = min(c, claim(q))``
-cells cover the claim and ``claim(q)`` falls by ``use``. The surplus
-``c - use`` leaves ``len(q)`` and ``elig(q)`` when the eviction is reported,
-and is added to ``F`` once its cells are free again, no later than
-``SURPLUS_WINDOW`` = 200 cycles after the eviction event. A packet that was
-committed after a claim on its queue was decided may be evicted for it. An
-evicted packet is never one whose dequeue has started.
+Claims of one queue are served in decision order. A claim ``C`` on queue
+``q`` made in decision cycle ``X`` records ``S_C``, the number of packets
+committed to ``q`` that are part of ``S(X-1)`` (commits seen at the ports up
+to cycle ``X-2``), modulo 2^16. When ``C`` is served it evicts, from the live
+list of ``q``, the newest packets committed before ``S_C`` that are neither
+evicted nor started. These are first its named packets, whole, and then, if
+``C`` took ``x > 0`` beyond-window cells, the whole packets below them until
+the ``x`` cells are covered. The last of these may overshoot by ``s`` cells
+(the straddler).
 
-An eviction event always comes after the verdict of the arrival whose claim
-it serves. Every evicted packet produces one event on one of the four
-``m_evict`` lanes,
-carrying the queue, the packet's first cell (its first address on ``m_wr``)
-and its cell count. Events have no backpressure. The evicted cells are free
-from the cycle after the event. Events on several lanes in one cycle belong to
-different packets and their order is free.
+Every evicted packet produces exactly one event on one of the four
+``m_evict`` lanes, carrying the queue, the packet's first cell (its first
+address on ``m_wr``) and its cell count. The event comes in a cycle after the
+verdict of its claim. Events have no backpressure, a lane carries at most one
+event per cycle, and the order of events is free. No deadline is stated for an
+eviction, but every eviction that a claim implies must appear. The cells of
+an evicted packet are free from the cycle after its event.
+
+Named packets were fully accounted for at the decision, so their events
+change nothing in the state. A packet evicted for the beyond part covers
+``min(cells, rest of x)`` cells of its claim, and ``X(q)`` falls by that in
+``S(e+1)``. The straddler's ``s`` uncovered cells are surplus. In ``S(e+1)``
+``len(q)``, ``elig(q)``, ``plen`` and ``cells_below(q)`` fall by ``s`` and
+``F`` rises by ``s``. The region ends when ``X(q)`` reaches 0. A started
+packet is never evicted, and an evicted packet never starts.
 
 Same-cycle meetings
 ~~~~~~~~~~~~~~~~~~~
 
-* A dequeue start and an arrival's claim on the same queue in the same cycle:
-  the dequeue start is applied first. On a one-packet queue the dequeue wins,
-  and the claim moves to the next class or the arrival is dropped.
-* Two arrivals in one cycle: pipe order, as above.
-* A commit and an eviction walk on the same queue: the commit waits until the
-  packet under eviction is unlinked. A claim takes the packets at the queue's
-  tail when its eviction starts.
+* A dequeue start and an arrival's claim on the same queue in the same
+  decision cycle: the start is applied first. On a one-packet queue the start
+  wins, and the claim moves to the next class or the arrival is dropped.
+* A claim in decision cycle ``X`` and a start in cycle ``X + 1`` on a
+  one-packet queue: the claim named the packet, so the start finds no
+  eligible packet and the response is empty.
+* Two arrivals in one cycle: pipe order, as above, with the surplus of the
+  first free for the second.
+* A commit and an eviction walk on the same queue: the commit is never held
+  by the walk. Named packets lie below any packet committed after their
+  claim, so the walk unlinks them from the middle of the list.
 * Frees and allocations of one cell never meet: a cell is either free or
   owned.
 
-Staleness
-~~~~~~~~~
+Inversions and beyond-window decisions
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-Decisions are exact on the block's own state, but that state sees some events
-later than the ports do. A verdict is legal when it is the decision above for
-a state that the testbench can reach by applying each of the following events
-at any cycle of its window.
-
-=========================== ====================================== ============================
-Event                       Seen at the port                       Window
-=========================== ====================================== ============================
-Dequeue free of a cell      ``m_deq`` handshake + ``READ_LATENCY`` ``FREE_WINDOW`` = 64
-Surplus of an eviction      ``m_evict`` event                      ``SURPLUS_WINDOW`` = 200
-Commit of a packet          last ``m_wr`` handshake                ``COMMIT_WINDOW`` = 2048
-Dequeue start               first ``m_deq`` beat, at most          ``START_WINDOW`` = 256
-                            ``START_WINDOW`` cycles after the
-                            start
-Reservation total ``U``     register write or length change        ``RESV_WINDOW`` = 4
-Alpha of a class            register write                         ``RESV_WINDOW`` = 4
-=========================== ====================================== ============================
-
-The commit and start windows are those of the present implementation, whose
-link memory has a single port shared by run writes, commits, detaches,
-eviction walks and dequeue reads. A commit waits behind the packet of its
-queue under eviction, and a start waits for the same lock. The largest
-values seen in the ``make test`` runs are 688 cycles from the last address
-handshake to the commit and 164 cycles from the start to the first beat. They
-are not derived bounds.
-
-The victim port is chosen from exact port lengths in the SBM-PO build as it
-stands. A later implementation may choose it from a snapshot up to
-``VICTIM_WINDOW`` = 16 cycles old, corrected by exact deltas of admissions and
-claims. The testbench checks the victim port against every state in that
-window and reports how often it differs from the exact choice at the verdict.
-
-A *priority inversion* is an eviction from a queue that the exact state at
-the verdict would not take for that arrival: a wrong class at the victim
-port, a class not below the arrival's on its own port, or a wrong victim port.
+For every push-out decision the testbench also computes exact priority-aware
+LQD without window limits on the same state, in which every eligible packet
+of the queue is visible, packets are taken whole and the surplus is free at
+once. The push-out is a *priority inversion* when its victim port or its
+victim class differs from that decision. A *beyond-window decision* is a
+push-out that takes step 8b. Both are counted and reported as ratios to the
+push-out verdicts, and the priority-inversion target applies to the first.
 
 Admission policy (SBM-DT)
 -------------------------
@@ -318,23 +382,42 @@ request names a class, and the port is the stream's index. ``s_deq_ready`` is
 high when the port has no response in progress and the block is out of reset
 and initialized.
 
-A request receives exactly one response. If the queue has a packet that may
-start, the response carries that queue's oldest committed packet: ``n`` beats,
-one cell address each, in the order the addresses were given out on ``m_wr``.
-Every beat carries the packet's byte length in ``m_deq_length``. The first
-beat has ``m_deq_first`` and the last ``m_deq_last``. Otherwise the response
-is one beat with ``m_deq_empty``, ``m_deq_first`` and ``m_deq_last`` high and
-the cell and length zero.
+A request whose handshake is in cycle ``s`` receives exactly one response.
+The block starts it in a cycle ``g`` of its choice, with
+``s + 2 <= g <= s + START_WINDOW`` (``START_WINDOW`` = 2048), so a start
+may wait for the link memory. The start is decided exactly on ``S(g-1)`` and
+is applied in cycle ``g`` before the arrivals of that cycle. The first beat of
+the response, packet or empty, is valid in exactly cycle ``g + 2``.
 
-A packet may start when it is committed, its queue's outstanding claims leave
-it alone (its cells are all within ``elig(q)``, which counts from the head),
-and the block's state has seen its commit. The start takes the whole packet
-out of ``len(q)`` and ``elig(q)``. A started packet is never evicted.
+``START_WINDOW`` is the value of the present implementation, not a derived
+bound. A start waits while the queue's oldest linked packet is named by a
+claim whose eviction has not yet been reported, and the present push-out
+engine serves the claims of all queues one walk at a time, in decision
+order. The longest waits seen in the ``make test`` runs are about 1,000
+cycles.
+
+If the queue's oldest eligible packet may start, the response carries that
+packet: ``n`` beats, one cell address each, in the order the addresses were
+given out on ``m_wr``. Every beat carries the packet's byte length in
+``m_deq_length``. The first beat has ``m_deq_first`` and the last
+``m_deq_last``. Otherwise the response is one beat with ``m_deq_empty``,
+``m_deq_first`` and ``m_deq_last`` high and the cell and length zero.
+
+The oldest eligible packet of queue ``q``, of ``c`` cells, may start when
+``elig(q) > 0`` and, while ``X(q) > 0``, ``c <= cells_below(q)``. Named
+packets and packets whose cells all lie in the claimed region are not
+eligible. A straddler is eligible but never meets the second condition, so
+once it is the oldest eligible packet its queue starts nothing until the
+region ends.
+A start removes the packet. ``len(q)``, ``elig(q)`` and ``plen`` fall by
+``c``, ``cells_below(q)`` falls by ``c`` while a region exists, and the
+packet's window entry, if it has one, leaves the window. Nothing else
+changes.
 
 The testbench reads a cell's data in the ``READ_LATENCY`` cycles after the
 cell's handshake. The cell is freed no earlier than ``READ_LATENCY`` cycles
-after its handshake, and counts in ``F`` again within ``FREE_WINDOW`` cycles
-of that point. ``m_deq_ready`` may be held low for any time.
+after its handshake, and counts in ``F`` from ``S(h + READ_LATENCY + 1)`` for
+a handshake in cycle ``h``. ``m_deq_ready`` may be held low for any time.
 
 ``m_queue_nonempty[q]`` is high when the head packet of ``q`` may start. It is
 advisory: it may lag the state by up to ``START_WINDOW`` cycles, and a request
@@ -394,7 +477,7 @@ values, no packet in flight. Packets in flight or queued at reset are lost
 without events, and the testbench forgets them.
 
 After reset the block runs an initialization sweep that returns every cell to
-the free list. It takes about ``NUM_CELLS / 4`` cycles. ``s_desc_ready`` and
+the free list. It takes about ``NUM_CELLS / 64`` cycles. ``s_desc_ready`` and
 ``s_deq_ready`` stay low until it ends and rise in the same cycle, and
 ``STATUS[0]`` reports its end. The APB port works during the sweep, and
 ``FREE_CELLS`` reads ``NUM_CELLS`` from reset on.
@@ -410,6 +493,6 @@ The testbench holds the block to these at all times.
 * Only whole committed packets are evicted, and never one whose dequeue has
   started.
 * Every byte read from the packet buffer is the byte written for that packet.
-* ``F`` plus the cells of all admitted packets not yet freed, less the
-  outstanding claims, equals ``NUM_CELLS`` once the staleness windows have
-  passed.
+* In every state ``S(X)``, ``F`` plus the lengths of all queues plus the
+  cells of started packets whose frees do not yet count in ``F`` equals
+  ``NUM_CELLS``.

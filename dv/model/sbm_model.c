@@ -12,23 +12,24 @@
 #define QUEUES SBM_QUEUES
 #define CELL_BYTES SBM_CELL_BYTES
 #define MAX_LENGTH SBM_MAX_LEN
+#define WINDOW SBM_MODEL_WINDOW_PACKETS
 #define OVERSHOOT 71
+#define PIPES 4
 
-#define FREE_WINDOW 64
-#define SURPLUS_WINDOW 200
-#define COMMIT_WINDOW 2048
-#define START_WINDOW 256
-#define RESV_WINDOW 4
-#define VICTIM_WINDOW 16
+#define VERDICT_LATENCY 4
+#define DECISION_DELAY 2
+#define COMMIT_DELAY 2
+#define FREE_DELAY 2
+#define REPORT_DELAY 2
+#define REG_DELAY 2
+#define RESV_LAG 4
+#define START_BEAT 2
+#define START_WINDOW 2048
+#define SEQ_MASK 0xffff
 
-/* A verdict may be shown up to eight cycles after its descriptor, and the
-   decision can fall anywhere in that span, so every window is widened by it. */
-#define DECISION_LAG 8
-
-/* Evictions have no deadline. A claim still open after
-   this many cycles is taken to sit elsewhere in the block and is released. */
-#define CLAIM_TIMEOUT 2000
 #define HISTORY 32
+#define BUCKETS 64
+#define COUNTS 32
 
 #define ADMIT SBM_VERDICT_ADMIT
 #define ADMIT_PUSHOUT SBM_VERDICT_ADMIT_PUSHOUT
@@ -36,156 +37,155 @@
 #define DROP_THRESHOLD SBM_VERDICT_DROP_THRESHOLD
 #define DROP_MALFORMED SBM_VERDICT_DROP_MALFORMED
 
-#define IN_FLIGHT 1
-#define COMMITTED 2
-
 #define NONE (-1)
+
+/* packet states */
+#define WAITING 1
+#define IN_FLIGHT 2
+#define QUEUED 3
+#define NAMED 4
+#define BEYOND 5
+#define EVICTED 6
+#define STARTED 7
+
+/* delayed state events, each applied at the end of decision cycle
+   seen + delay - 1 so that decisions from seen + delay see it */
+#define EVENT_COMMIT 1
+#define EVENT_FREE 2
+#define EVENT_REPORT 3
 
 struct packet {
   int id;
+  int state;
+  int pipe;
   int queue;
   int cells;
-  int state;
+  int length;
+  int descriptor_cycle;
+  int verdict_seen;
+  int verdict_cycle;
+  int code;
+  int victim_port;
+  int victim_class;
+  int decided;
+  int addresses;
+  int first_cell;
   int commit_cycle;
+  int in_window;
+  int claim_verdict;
+  int covered;
+  int delivered;
   int prev;
   int next;
   int chain;
 };
 
-/* one verdict's share of a queue's claim */
-struct entry {
-  int record;
-  int amount;
-  int next;
-};
-
-/* a push-out verdict, kept while its claims may still be evicted */
-struct record {
-  int port;
-  int cls;
-  int allowed;
-  int potential;
-  int exact_port;
-  int exact_mask;
-  int total;
-  int live;
-  int cycle;
-  int active;
-};
-
-/* an eviction seen before the verdict whose claim it serves, or an empty response */
-struct orphan {
-  int cycle;
-  int id;
-  int queue;
-  int cells;
-};
-
 struct event {
   int cycle;
+  int kind;
+  int pipe;
+  int packet;
+  int value;
+};
+
+struct bucket {
+  struct event *items;
+  int count;
+  int capacity;
+};
+
+struct held_eviction {
+  int cycle;
+  int lane;
   int queue;
+  int first_cell;
   int cells;
 };
 
-struct deque {
-  struct event *items;
-  int capacity;
-  int head;
-  int count;
-  int sum;
+struct port_state {
+  int request_valid;
+  int request_cycle;
+  int request_class;
+  int beat_valid;
+  int beat_cycle;
+  int beat_id;
+  int response;
+  int beats;
+};
+
+struct setting {
+  int cycle;
+  int cls;
+  int value;
 };
 
 struct snapshot {
   int cycle;
+  int free_cells;
   int len[QUEUES];
-  int short_len[QUEUES];
   int resv[CLASSES];
-  int alpha[CLASSES];
-};
-
-struct decision {
-  int code;
-  int vis;
-  int port;
-  int cls;
-  int take[CLASSES];
-  int mask;
 };
 
 struct model {
   int num_cells;
   int read_latency;
   int pushout;
-  int cycle;
+  int last;
 
-  int free_cells;
-  int admitted;
-  int reading;
-  int resv[CLASSES];
-  int alpha[CLASSES];
-
-  int stored[QUEUES];
-  int committed[QUEUES];
-  int claim[QUEUES];
+  struct sbm_decide_state state;
+  int window_packet[QUEUES][WINDOW];
   int head[QUEUES];
   int tail[QUEUES];
-  int claim_head[QUEUES];
-  int claim_tail[QUEUES];
-  int restored[QUEUES];
-
-  int request[PORTS];
-  int requests_tracked;
+  int pressed_cycle[QUEUES];
+  int started_cycle[QUEUES];
+  int lane_cycle[PIPES];
 
   struct packet *packets;
   int packet_capacity;
   int packet_free;
-  int *buckets;
-  int bucket_count;
+  int *hash;
+  int hash_size;
   int packet_count;
 
-  struct entry *entries;
-  int entry_capacity;
-  int entry_free;
+  int *arrivals;
+  int arrival_count;
+  int arrival_capacity;
+  int last_descriptor[PIPES];
+  int *waiting[PIPES];
+  int waiting_head[PIPES];
+  int waiting_count[PIPES];
+  int waiting_capacity[PIPES];
 
-  struct record *records;
-  int record_count;
-  int record_capacity;
-  int *active;
-  int active_count;
-  int active_capacity;
 
-  struct orphan *orphans;
-  int orphan_count;
-  int orphan_capacity;
-  struct orphan *empties;
-  int empty_count;
-  int empty_capacity;
-  int pending_error;
+  struct bucket buckets[BUCKETS];
+  struct held_eviction *evictions;
+  int eviction_count;
+  int eviction_capacity;
+  struct port_state ports[PORTS];
 
-  struct deque frees;
-  struct deque surpluses;
-  struct deque departures;
+  struct setting *settings;
+  int setting_count;
+  int setting_capacity;
+  int alpha_now[CLASSES];
+  int reading;
 
   struct snapshot history[HISTORY];
 
-  int counts[16];
-  char error[768];
+  int counts[COUNTS];
+  int errors_since_tick;
+  char error[1024];
 };
 
 static struct model *model;
 
-static const char *code_names[8] = {"ADMIT",          "ADMIT_PUSHOUT", "DROP_POLICY",
-                                    "DROP_THRESHOLD", "DROP_MALFORMED", "CODE5",
-                                    "CODE6",          "CODE7"};
+static const char *code_names[8] = {"ADMIT", "ADMIT_PUSHOUT", "DROP_POLICY", "DROP_THRESHOLD",
+                                    "DROP_MALFORMED", "CODE5", "CODE6", "CODE7"};
+
+static char decide_error[256];
 
 static int min_int(int a, int b) { return a < b ? a : b; }
 
 static int max_int(int a, int b) { return a > b ? a : b; }
-
-static int clamp_int(int value, int low, int high) {
-  if (high < low) high = low;
-  return value < low ? low : (value > high ? high : value);
-}
 
 static void *grow(void *buffer, int *capacity, int minimum, size_t size) {
   int next = *capacity ? *capacity : 64;
@@ -200,87 +200,275 @@ static void *grow(void *buffer, int *capacity, int minimum, size_t size) {
   return buffer;
 }
 
-static int fail(int cycle, int id, const char *format, ...) {
+/* the first error of a tick is kept, later ones are counted */
+static void fail(int cycle, const char *format, ...) {
   va_list args;
-  int length = snprintf(model->error, sizeof model->error, "cycle %d packet %d: ", cycle, id);
-  va_start(args, format);
-  vsnprintf(model->error + length, sizeof model->error - (size_t)length, format, args);
-  va_end(args);
   model->counts[SBM_COUNT_ERRORS]++;
-  return 1;
-}
-
-/* event windows */
-
-static void deque_push(struct deque *queue, int cycle, int owner, int cells) {
-  if (queue->count == queue->capacity) {
-    int capacity = queue->capacity ? queue->capacity * 2 : 256;
-    struct event *items = (struct event *)malloc(sizeof *items * (size_t)capacity);
-    int k;
-    if (!items) exit(2);
-    for (k = 0; k < queue->count; k++) items[k] = queue->items[(queue->head + k) % queue->capacity];
-    free(queue->items);
-    queue->items = items;
-    queue->capacity = capacity;
-    queue->head = 0;
-  }
-  queue->items[(queue->head + queue->count) % queue->capacity].cycle = cycle;
-  queue->items[(queue->head + queue->count) % queue->capacity].queue = owner;
-  queue->items[(queue->head + queue->count) % queue->capacity].cells = cells;
-  queue->count++;
-  queue->sum += cells;
-}
-
-static void deque_prune(struct deque *queue, int oldest) {
-  while (queue->count && queue->items[queue->head].cycle < oldest) {
-    queue->sum -= queue->items[queue->head].cells;
-    queue->head = (queue->head + 1) % queue->capacity;
-    queue->count--;
+  if (model->errors_since_tick++) return;
+  {
+    int length = snprintf(model->error, sizeof model->error, "cycle %d: ", cycle);
+    va_start(args, format);
+    vsnprintf(model->error + length, sizeof model->error - (size_t)length, format, args);
+    va_end(args);
   }
 }
 
-static int deque_since(const struct deque *queue, int oldest, int owner) {
+static void check(int condition, int cycle, const char *format, ...) {
+  va_list args;
+  model->counts[SBM_COUNT_CHECKS]++;
+  if (condition) return;
+  model->counts[SBM_COUNT_ERRORS]++;
+  if (model->errors_since_tick++) return;
+  {
+    int length = snprintf(model->error, sizeof model->error, "cycle %d: ", cycle);
+    va_start(args, format);
+    vsnprintf(model->error + length, sizeof model->error - (size_t)length, format, args);
+    va_end(args);
+  }
+}
+
+/* decision on an explicit state */
+
+static int cells_of(int length) {
+  if (length <= 0 || length > MAX_LENGTH) return 0;
+  return (length + CELL_BYTES - 1) / CELL_BYTES;
+}
+
+static int window_cells(const struct sbm_decide_queue *queue) {
   int sum = 0;
   int k;
-  for (k = 0; k < queue->count; k++) {
-    const struct event *item = &queue->items[(queue->head + k) % queue->capacity];
-    if (item->cycle >= oldest && (owner == NONE || item->queue == owner)) sum += item->cells;
-  }
+  for (k = 0; k < queue->window_count; k++) sum += queue->window[k].cells;
   return sum;
+}
+
+static int threshold(int free_cells, int exponent) {
+  if (free_cells < 0) free_cells = 0;
+  return exponent >= 0 ? free_cells << exponent : free_cells >> -exponent;
+}
+
+static int class_offer(const struct sbm_decide_queue *queue, int resv, int limited) {
+  int offer;
+  if (resv == 0) offer = queue->elig;
+  else offer = max_int(0, min_int(queue->elig, queue->len - resv - OVERSHOOT));
+  if (limited && queue->beyond > 0) offer = min_int(offer, window_cells(queue));
+  return max_int(0, offer);
+}
+
+static int decide_invalid(const char *format, ...) {
+  va_list args;
+  va_start(args, format);
+  vsnprintf(decide_error, sizeof decide_error, format, args);
+  va_end(args);
+  return -1;
+}
+
+static int state_valid(const struct sbm_decide_state *state, const struct sbm_decide_arrival *arrival) {
+  int q;
+  int c;
+  if (arrival->port < 0 || arrival->port >= PORTS || arrival->cls < 0 || arrival->cls >= CLASSES)
+    return decide_invalid("arrival port %d class %d out of range", arrival->port, arrival->cls);
+  if (state->free_cells < 0) return decide_invalid("negative free count %d", state->free_cells);
+  for (c = 0; c < CLASSES; c++)
+    if (state->resv[c] < 0 || state->lag_resv[c] < 0 || state->alpha[c] < -4 || state->alpha[c] > 4)
+      return decide_invalid("class %d settings out of range", c);
+  for (q = 0; q < QUEUES; q++) {
+    const struct sbm_decide_queue *queue = &state->queue[q];
+    int k;
+    if (queue->window_count < 0 || queue->window_count > WINDOW)
+      return decide_invalid("queue %d window count %d", q, queue->window_count);
+    for (k = 0; k < queue->window_count; k++)
+      if (queue->window[k].cells < 1 || queue->window[k].cells > MAX_LENGTH / CELL_BYTES)
+        return decide_invalid("queue %d window entry %d of %d cells", q, k, queue->window[k].cells);
+    if (queue->elig < window_cells(queue) || queue->len < queue->elig || queue->lag_len < 0)
+      return decide_invalid("queue %d counts out of order (len %d elig %d window %d)", q, queue->len,
+                            queue->elig, window_cells(queue));
+    if (queue->beyond < 0 || (queue->beyond > 0 && (queue->cells_below < 0 ||
+                                                     queue->cells_below > queue->elig - window_cells(queue))))
+      return decide_invalid("queue %d region (beyond %d below %d) out of range", q, queue->beyond,
+                            queue->cells_below);
+  }
+  return 0;
+}
+
+/* the decision, applied to the state in place, leaving result->next alone */
+static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_arrival *arrival,
+                       struct sbm_decide_result *result) {
+  int n = cells_of(arrival->length);
+  int target = arrival->port * CLASSES + arrival->cls;
+  int held = 0;
+  int own;
+  int plen[PORTS];
+  int offer[CLASSES];
+  int ideal_offer[CLASSES];
+  int allowed;
+  int offered = 0;
+  int ideal_offered = 0;
+  int victim = 0;
+  int rest;
+  int taken_total = 0;
+  int q;
+  int p;
+  int c;
+
+  result->code = DROP_MALFORMED;
+  result->victim_port = 0;
+  result->victim_class = 0;
+  result->cells = n;
+  result->visible = 0;
+  result->deficit = 0;
+  result->surplus = 0;
+  result->beyond_decision = 0;
+  memset(result->claim, 0, sizeof result->claim);
+  result->ideal_code = DROP_MALFORMED;
+  result->ideal_victim_port = 0;
+  result->ideal_victim_class = 0;
+  if (n == 0) return result->code;
+
+  for (q = 0; q < QUEUES; q++) held += max_int(0, state->lag_resv[q % CLASSES] - state->queue[q].lag_len);
+  own = max_int(0, state->lag_resv[arrival->cls] - state->queue[target].lag_len);
+  result->visible = state->free_cells - (held - own);
+  if (result->visible < 0) result->visible = 0;
+  if (result->visible > state->free_cells) result->visible = state->free_cells;
+
+  if (!state->pushout) {
+    int len = state->queue[target].len;
+    int fits = len + n <= state->resv[arrival->cls] ||
+               len + n <= threshold(state->free_cells, state->alpha[arrival->cls]);
+    result->code = result->visible >= n && fits ? ADMIT : DROP_THRESHOLD;
+    result->ideal_code = result->code;
+    if (result->code == ADMIT) {
+      state->free_cells -= n;
+      state->queue[target].len += n;
+    }
+    return result->code;
+  }
+
+  if (result->visible >= n) {
+    result->code = ADMIT;
+    result->ideal_code = ADMIT;
+    state->free_cells -= n;
+    state->queue[target].len += n;
+    return result->code;
+  }
+
+  /* victim port and class offers */
+  result->deficit = n - result->visible;
+  for (p = 0; p < PORTS; p++) {
+    plen[p] = (p == arrival->port) ? n : 0;
+    for (c = 0; c < CLASSES; c++) plen[p] += state->queue[p * CLASSES + c].len;
+    if (plen[p] > plen[victim]) victim = p;
+  }
+  allowed = victim != arrival->port ? 0xff : (1 << arrival->cls) - 1;
+  for (c = 0; c < CLASSES; c++) {
+    const struct sbm_decide_queue *queue = &state->queue[victim * CLASSES + c];
+    offer[c] = (allowed >> c & 1) ? class_offer(queue, state->resv[c], 1) : 0;
+    ideal_offer[c] = (allowed >> c & 1) ? class_offer(queue, state->resv[c], 0) : 0;
+    offered += offer[c];
+    ideal_offered += ideal_offer[c];
+  }
+
+  /* exact LQD without window limits, for the inversion count */
+  if (ideal_offered >= result->deficit) {
+    result->ideal_code = ADMIT_PUSHOUT;
+    result->ideal_victim_port = victim;
+    for (c = 0; c < CLASSES && ideal_offer[c] == 0; c++) continue;
+    result->ideal_victim_class = c;
+  } else {
+    result->ideal_code = DROP_POLICY;
+  }
+
+  if (offered < result->deficit) {
+    result->code = DROP_POLICY;
+    return result->code;
+  }
+
+  /* claims, lowest class first */
+  result->code = ADMIT_PUSHOUT;
+  result->victim_port = victim;
+  result->victim_class = NONE;
+  rest = result->deficit;
+  for (c = 0; c < CLASSES && rest > 0; c++) {
+    struct sbm_decide_queue *queue = &state->queue[victim * CLASSES + c];
+    struct sbm_decide_claim *claim = &result->claim[c];
+    int outside = queue->elig - window_cells(queue);
+    if (!(allowed >> c & 1)) continue;
+    while (rest > 0 && claim->taken < offer[c] && queue->window_count > 0) {
+      const struct sbm_decide_packet *top = &queue->window[--queue->window_count];
+      if (claim->named == 0) claim->first_cell = top->first_cell;
+      claim->named++;
+      claim->named_cells += top->cells;
+      claim->taken += top->cells;
+      rest = max_int(0, rest - top->cells);
+    }
+    if (rest > 0 && claim->taken < offer[c]) {
+      int beyond = min_int(rest, offer[c] - claim->taken);
+      claim->beyond = beyond;
+      claim->taken += beyond;
+      rest -= beyond;
+      if (queue->beyond == 0) queue->cells_below = outside - beyond;
+      queue->beyond += beyond;
+      result->beyond_decision = 1;
+    }
+    if (claim->taken == 0) continue;
+    claim->seq = queue->commit_seq;
+    queue->len -= claim->taken;
+    queue->elig -= claim->taken;
+    taken_total += claim->taken;
+    if (result->victim_class == NONE) result->victim_class = c;
+  }
+  result->surplus = taken_total - result->deficit;
+  state->free_cells += result->surplus - result->visible;
+  state->queue[target].len += n;
+  return result->code;
+}
+
+int sbm_model_decide(const struct sbm_decide_state *state, const struct sbm_decide_arrival *arrival,
+                     struct sbm_decide_result *result) {
+  decide_error[0] = 0;
+  if (!state || !arrival || !result) return decide_invalid("null argument");
+  if (state_valid(state, arrival)) {
+    if (model) snprintf(model->error, sizeof model->error, "sbm_model_decide: %s", decide_error);
+    return -1;
+  }
+  if (&result->next != state) result->next = *state;
+  return decide_core(&result->next, arrival, result);
 }
 
 /* packet table */
 
+static unsigned hash_of(int id) { return ((unsigned)id * 2654435761u) & (unsigned)(model->hash_size - 1); }
+
 static int packet_find(int id) {
-  int index = model->buckets[(unsigned)id & (unsigned)(model->bucket_count - 1)];
+  int index = model->hash[hash_of(id)];
   while (index != NONE && model->packets[index].id != id) index = model->packets[index].chain;
   return index;
 }
 
-static void rehash(int bucket_count) {
+static void rehash(int size) {
   int k;
-  free(model->buckets);
-  model->buckets = (int *)malloc(sizeof(int) * (size_t)bucket_count);
-  if (!model->buckets) exit(2);
-  model->bucket_count = bucket_count;
-  for (k = 0; k < bucket_count; k++) model->buckets[k] = NONE;
+  free(model->hash);
+  model->hash = (int *)malloc(sizeof(int) * (size_t)size);
+  if (!model->hash) exit(2);
+  model->hash_size = size;
+  for (k = 0; k < size; k++) model->hash[k] = NONE;
   for (k = 0; k < model->packet_capacity; k++) {
     struct packet *packet = &model->packets[k];
     if (packet->state) {
-      int *slot = &model->buckets[(unsigned)packet->id & (unsigned)(bucket_count - 1)];
+      int *slot = &model->hash[hash_of(packet->id)];
       packet->chain = *slot;
       *slot = k;
     }
   }
 }
 
-static int packet_add(int id, int queue, int cells) {
+static int packet_add(int id) {
   int index;
   int *slot;
   if (model->packet_free == NONE) {
     int old = model->packet_capacity;
     int k;
-    model->packets = (struct packet *)grow(model->packets, &model->packet_capacity, old + 1, sizeof *model->packets);
+    model->packets = (struct packet *)grow(model->packets, &model->packet_capacity, old + 1,
+                                           sizeof *model->packets);
     for (k = model->packet_capacity - 1; k >= old; k--) {
       model->packets[k].state = 0;
       model->packets[k].chain = model->packet_free;
@@ -289,1321 +477,885 @@ static int packet_add(int id, int queue, int cells) {
   }
   index = model->packet_free;
   model->packet_free = model->packets[index].chain;
+  memset(&model->packets[index], 0, sizeof model->packets[index]);
   model->packets[index].id = id;
-  model->packets[index].queue = queue;
-  model->packets[index].cells = cells;
-  model->packets[index].state = IN_FLIGHT;
-  model->packets[index].commit_cycle = 0;
+  model->packets[index].state = WAITING;
   model->packets[index].prev = NONE;
   model->packets[index].next = NONE;
   model->packet_count++;
-  if (model->packet_count > model->bucket_count) {
-    rehash(model->bucket_count * 4);
+  if (model->packet_count > model->hash_size) {
+    rehash(model->hash_size * 4);
   } else {
-    slot = &model->buckets[(unsigned)id & (unsigned)(model->bucket_count - 1)];
+    slot = &model->hash[hash_of(id)];
     model->packets[index].chain = *slot;
     *slot = index;
   }
   return index;
 }
 
+static void list_remove(int index) {
+  struct packet *packet = &model->packets[index];
+  int queue = packet->queue;
+  if (packet->prev != NONE) model->packets[packet->prev].next = packet->next;
+  else model->head[queue] = packet->next;
+  if (packet->next != NONE) model->packets[packet->next].prev = packet->prev;
+  else model->tail[queue] = packet->prev;
+  packet->prev = NONE;
+  packet->next = NONE;
+}
+
 static void packet_remove(int index) {
   struct packet *packet = &model->packets[index];
-  int *slot = &model->buckets[(unsigned)packet->id & (unsigned)(model->bucket_count - 1)];
-  int queue = packet->queue;
+  int *slot = &model->hash[hash_of(packet->id)];
   while (*slot != index) slot = &model->packets[*slot].chain;
   *slot = packet->chain;
-
-  if (packet->state == COMMITTED) {
-    if (packet->prev != NONE) model->packets[packet->prev].next = packet->next;
-    else model->head[queue] = packet->next;
-    if (packet->next != NONE) model->packets[packet->next].prev = packet->prev;
-    else model->tail[queue] = packet->prev;
-  }
-
   packet->state = 0;
   packet->chain = model->packet_free;
   model->packet_free = index;
   model->packet_count--;
 }
 
-/* live state */
+/* delayed events */
 
-static int queue_len(int queue) { return model->stored[queue] - model->claim[queue]; }
-
-static int queue_elig(int queue) {
-  return clamp_int(model->committed[queue] - model->claim[queue], 0, queue_len(queue));
+static void event_add(int cycle, int kind, int pipe, int packet, int value) {
+  struct bucket *bucket = &model->buckets[(unsigned)cycle % BUCKETS];
+  struct event *event;
+  bucket->items = (struct event *)grow(bucket->items, &bucket->capacity, bucket->count + 1, sizeof *bucket->items);
+  event = &bucket->items[bucket->count++];
+  event->cycle = cycle;
+  event->kind = kind;
+  event->pipe = pipe;
+  event->packet = packet;
+  event->value = value;
 }
 
-static int port_len(int port) {
-  int sum = 0;
-  int c;
-  for (c = 0; c < CLASSES; c++) sum += queue_len(port * CLASSES + c);
-  return sum;
+/* state history, for U and own and for register reads */
+
+static struct snapshot *snapshot_at(int cycle) {
+  struct snapshot *snapshot = &model->history[(unsigned)cycle % HISTORY];
+  return snapshot->cycle == cycle ? snapshot : NULL;
 }
 
-static int held_back(const int *len, const int *resv, int arrival) {
-  int sum = 0;
+static void snapshot_take(int cycle) {
+  struct snapshot *snapshot = &model->history[(unsigned)cycle % HISTORY];
   int q;
-  for (q = 0; q < QUEUES; q++)
-    if (q != arrival) sum += max_int(0, resv[q % CLASSES] - len[q]);
-  return sum;
+  snapshot->cycle = cycle;
+  snapshot->free_cells = model->state.free_cells;
+  for (q = 0; q < QUEUES; q++) snapshot->len[q] = model->state.queue[q].len;
+  memcpy(snapshot->resv, model->state.resv, sizeof snapshot->resv);
 }
 
-static int offer(int len, int elig, int resv) {
-  if (resv == 0) return max_int(0, elig);
-  return max_int(0, min_int(elig, len - resv - OVERSHOOT));
-}
-
-static int victim_port(const int *plen, int arrival_port, int cells) {
-  int best = 0;
-  int best_len = -1;
-  int p;
-  for (p = 0; p < PORTS; p++) {
-    int len = plen[p] + (p == arrival_port ? cells : 0);
-    if (len > best_len) {
-      best = p;
-      best_len = len;
+/* register writes take effect from decision cycle w + REG_DELAY */
+static void settings_apply(int cycle) {
+  int kept = 0;
+  int k;
+  for (k = 0; k < model->setting_count; k++) {
+    struct setting *setting = &model->settings[k];
+    if (setting->cycle + REG_DELAY <= cycle) {
+      if (setting->cls >= CLASSES) model->alpha_now[setting->cls - CLASSES] = setting->value;
+      else model->state.resv[setting->cls] = setting->value;
+    } else {
+      model->settings[kept++] = *setting;
     }
   }
-  return best;
+  model->setting_count = kept;
+  memcpy(model->state.alpha, model->alpha_now, sizeof model->alpha_now);
 }
 
-static int allowed_classes(int port, int arrival_port, int arrival_class) {
-  return port != arrival_port ? 0xff : (1 << arrival_class) - 1;
-}
-
-static int threshold(int free_cells, int exponent) {
-  if (free_cells < 0) free_cells = 0;
-  return exponent >= 0 ? free_cells << exponent : free_cells >> -exponent;
-}
-
-static void live_lengths(int *len) {
+static void lag_apply(int cycle) {
+  const struct snapshot *snapshot = snapshot_at(cycle - RESV_LAG);
   int q;
-  for (q = 0; q < QUEUES; q++) len[q] = queue_len(q);
+  for (q = 0; q < QUEUES; q++) model->state.queue[q].lag_len = snapshot ? snapshot->len[q] : 0;
+  if (snapshot) memcpy(model->state.lag_resv, snapshot->resv, sizeof snapshot->resv);
+  else memset(model->state.lag_resv, 0, sizeof model->state.lag_resv);
 }
 
-/* the policy on the live state, as it stands at the verdict */
-static void decide_exact(int cells, int arrival, struct decision *decision) {
-  int len[QUEUES];
-  int plen[PORTS];
-  int arrival_port = arrival / CLASSES;
-  int arrival_class = arrival % CLASSES;
-  int allowed;
-  int rest;
-  int sum = 0;
-  int p;
-  int c;
+/* window of one queue */
 
-  memset(decision, 0, sizeof *decision);
-  live_lengths(len);
-  decision->vis = clamp_int(model->free_cells - held_back(len, model->resv, arrival), 0,
-                            model->free_cells);
+static void window_push(int queue, int index) {
+  struct sbm_decide_queue *state = &model->state.queue[queue];
+  if (state->window_count == WINDOW) {
+    model->packets[model->window_packet[queue][0]].in_window = 0;
+    memmove(&state->window[0], &state->window[1], sizeof state->window[0] * (WINDOW - 1));
+    memmove(&model->window_packet[queue][0], &model->window_packet[queue][1], sizeof(int) * (WINDOW - 1));
+    state->window_count--;
+  }
+  state->window[state->window_count].first_cell = model->packets[index].first_cell;
+  state->window[state->window_count].cells = model->packets[index].cells;
+  model->window_packet[queue][state->window_count] = index;
+  state->window_count++;
+  model->packets[index].in_window = 1;
+}
 
-  if (!model->pushout) {
-    int fits = len[arrival] + cells <= model->resv[arrival_class] ||
-               len[arrival] + cells <= threshold(model->free_cells, model->alpha[arrival_class]);
-    decision->code = (decision->vis >= cells && fits) ? ADMIT : DROP_THRESHOLD;
+static int window_remove_bottom(int queue, int index) {
+  struct sbm_decide_queue *state = &model->state.queue[queue];
+  if (state->window_count == 0 || model->window_packet[queue][0] != index) return 1;
+  memmove(&state->window[0], &state->window[1], sizeof state->window[0] * (WINDOW - 1));
+  memmove(&model->window_packet[queue][0], &model->window_packet[queue][1], sizeof(int) * (WINDOW - 1));
+  state->window_count--;
+  model->packets[index].in_window = 0;
+  return 0;
+}
+
+/* starts */
+
+/*
+  The head is the oldest packet that still holds eligible cells: named
+  packets and packets wholly inside the claimed region are passed over, a
+  straddler is not.
+*/
+static int queue_head(int queue) {
+  int index;
+  for (index = model->head[queue]; index != NONE; index = model->packets[index].next) {
+    const struct packet *packet = &model->packets[index];
+    if (packet->state == NAMED) continue;
+    if ((packet->state == BEYOND || packet->state == EVICTED) && packet->covered == packet->cells) continue;
+    return index;
+  }
+  return NONE;
+}
+
+static void start_apply(int cycle, int port, const struct port_state *state) {
+  int queue = port * CLASSES + state->request_class;
+  struct sbm_decide_queue *counts = &model->state.queue[queue];
+  int head = queue_head(queue);
+  int expected = NONE;
+  int seen = state->beat_id;
+
+  if (head != NONE && counts->elig > 0) {
+    const struct packet *packet = &model->packets[head];
+    if (counts->beyond == 0 || packet->cells <= counts->cells_below) expected = head;
+  }
+  check(cycle >= state->request_cycle + DECISION_DELAY, cycle,
+        "port %d first beat in cycle %d, start before request cycle %d + 2", port, cycle + START_BEAT,
+        state->request_cycle);
+  check(seen == (expected == NONE ? NONE : model->packets[expected].id), cycle,
+        "port %d class %d response is packet %d, expected %s %d (elig %d, beyond %d, below %d)", port,
+        state->request_class, seen, expected == NONE ? "empty" : "packet",
+        expected == NONE ? NONE : model->packets[expected].id, counts->elig, counts->beyond, counts->cells_below);
+
+  if (model->pressed_cycle[queue] >= cycle - 1) model->counts[SBM_COUNT_START_CLAIM_MEETINGS]++;
+  model->started_cycle[queue] = cycle;
+  if (expected == NONE) {
+    model->counts[SBM_COUNT_EMPTY_RESPONSES]++;
     return;
   }
 
-  for (p = 0; p < PORTS; p++) plen[p] = port_len(p);
-  decision->port = victim_port(plen, arrival_port, cells);
-  allowed = allowed_classes(decision->port, arrival_port, arrival_class);
-  rest = max_int(1, cells - decision->vis);
-  decision->cls = NONE;
-  for (c = 0; c < CLASSES; c++) {
-    int q = decision->port * CLASSES + c;
-    int take;
-    if (!(allowed >> c & 1)) continue;
-    take = min_int(offer(len[q], queue_elig(q), model->resv[c]), rest);
-    if (take <= 0) continue;
-    sum += take;
-    rest -= take;
-    decision->take[c] = take;
-    decision->mask |= 1 << c;
-    if (decision->cls == NONE) decision->cls = c;
+  {
+    struct packet *packet = &model->packets[expected];
+    counts->len -= packet->cells;
+    counts->elig -= packet->cells;
+    if (counts->beyond > 0) counts->cells_below -= packet->cells;
+    if (packet->in_window && window_remove_bottom(queue, expected))
+      fail(cycle, "model: started packet %d is in the window but not at its bottom", packet->id);
+    list_remove(expected);
+    packet->state = STARTED;
+    model->counts[SBM_COUNT_STARTS]++;
+    model->reading += packet->cells;
+    if (packet->delivered) packet_remove(expected);
   }
-
-  if (decision->vis >= cells) decision->code = ADMIT;
-  else if (rest > 0) decision->code = DROP_POLICY;
-  else decision->code = ADMIT_PUSHOUT;
 }
 
-/* staleness bounds */
-
-struct bounds {
-  int vis_high;
-  int vis_low;
-  int free_low;
-  int free_high;
-  int resv_low[CLASSES];
-  int resv_high[CLASSES];
-  int alpha_low[CLASSES];
-  int alpha_high[CLASSES];
-  int pending[QUEUES];
-  int ports;
-};
-
-static int in_window(const struct snapshot *snapshot, int window) {
-  return snapshot->cycle != NONE && snapshot->cycle < model->cycle + 1 &&
-         snapshot->cycle >= model->cycle - window;
-}
-
-/* cells of the head packet whose start the block may have applied already */
-static int pending_head(int queue) {
-  int port = queue / CLASSES;
-  int head = model->head[queue];
-  if (head == NONE) return 0;
-  if (model->requests_tracked && model->request[port] != queue % CLASSES) return 0;
-  return model->packets[head].cells;
-}
-
-static int recent_commits(int queue, int oldest) {
-  int sum = 0;
-  int index = model->tail[queue];
-  while (index != NONE && model->packets[index].commit_cycle >= oldest) {
-    sum += model->packets[index].cells;
-    index = model->packets[index].prev;
-  }
-  return sum;
-}
-
-/* potential of a port, no more than its committed cells beyond its claims */
-static int port_potential(int port) {
-  int sum = 0;
-  int room = 0;
-  int c;
-  int k;
-  for (k = 0; k < model->active_count; k++)
-    if (model->records[model->active[k]].port == port) sum += model->records[model->active[k]].potential;
-  for (c = 0; c < CLASSES; c++)
-    room += model->committed[port * CLASSES + c] - model->claim[port * CLASSES + c];
-  for (k = 0; k < model->orphan_count; k++)
-    if (model->orphans[k].queue / CLASSES == port) room += model->orphans[k].cells;
-  return clamp_int(sum, 0, max_int(0, room));
-}
-
-static void compute_bounds(int arrival, struct bounds *bounds) {
-  int len[QUEUES];
-  int held;
-  int held_low;
-  int held_high;
-  int free_low;
-  int free_high = model->free_cells;
-  int q;
-  int c;
-  int k;
-
-  live_lengths(len);
-  held = held_back(len, model->resv, arrival);
-  held_low = held;
-  held_high = held;
-  for (c = 0; c < CLASSES; c++) {
-    bounds->resv_low[c] = model->resv[c];
-    bounds->resv_high[c] = model->resv[c];
-    bounds->alpha_low[c] = model->alpha[c];
-    bounds->alpha_high[c] = model->alpha[c];
-  }
-
-  for (k = 0; k < HISTORY; k++) {
-    const struct snapshot *snapshot = &model->history[k];
-    if (!in_window(snapshot, RESV_WINDOW + DECISION_LAG)) continue;
-    held_low = min_int(held_low, held_back(snapshot->len, snapshot->resv, arrival));
-    held_high = max_int(held_high, held_back(snapshot->short_len, snapshot->resv, arrival));
-    for (c = 0; c < CLASSES; c++) {
-      bounds->resv_low[c] = min_int(bounds->resv_low[c], snapshot->resv[c]);
-      bounds->resv_high[c] = max_int(bounds->resv_high[c], snapshot->resv[c]);
-      bounds->alpha_low[c] = min_int(bounds->alpha_low[c], snapshot->alpha[c]);
-      bounds->alpha_high[c] = max_int(bounds->alpha_high[c], snapshot->alpha[c]);
+/* the beyond part of a claim, newest eligible packets outside the window first */
+static void beyond_mark(int cycle, int queue, int cells) {
+  int remaining = cells;
+  int below = 0;
+  int index;
+  for (index = model->tail[queue]; index != NONE && remaining > 0; index = model->packets[index].prev) {
+    struct packet *packet = &model->packets[index];
+    if (packet->state != QUEUED) continue;
+    if (packet->in_window) {
+      fail(cycle, "model: queue %d window not empty under a beyond claim", queue);
+      return;
     }
+    packet->state = BEYOND;
+    packet->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
+    packet->covered = min_int(packet->cells, remaining);
+    remaining -= packet->covered;
+    if (remaining == 0) below = packet->cells - packet->covered;
   }
-
-  /* a queue may be longer in the block by what left it lately and by open claims */
-  for (q = 0; q < QUEUES; q++) len[q] = model->stored[q];
-  for (k = 0; k < model->departures.count; k++) {
-    const struct event *item =
-        &model->departures.items[(model->departures.head + k) % model->departures.capacity];
-    if (item->cycle >= model->cycle - RESV_WINDOW - DECISION_LAG) len[item->queue] += item->cells;
+  if (remaining > 0) {
+    fail(cycle, "model: queue %d has %d beyond cells that no packet holds", queue, remaining);
+    return;
   }
-  held_low = min_int(held_low, held_back(len, bounds->resv_low, arrival));
-
-  live_lengths(len);
-  for (q = 0; q < QUEUES; q++) {
-    bounds->pending[q] = pending_head(q);
-    len[q] -= bounds->pending[q];
-  }
-  held_high = max_int(held_high, held_back(len, bounds->resv_high, arrival));
-
-  free_low = model->free_cells -
-             deque_since(&model->frees, model->cycle - FREE_WINDOW - DECISION_LAG, NONE) -
-             deque_since(&model->surpluses, model->cycle - SURPLUS_WINDOW - DECISION_LAG, NONE);
-  /* open claims may be gone from the block, and potential may be claimed there */
-  for (q = 0; q < QUEUES; q++) free_low -= model->claim[q];
-  for (k = 0; k < PORTS; k++) free_high += port_potential(k);
-
-  free_low = max_int(0, free_low);
-  bounds->free_low = free_low;
-  bounds->free_high = free_high;
-  bounds->vis_high = clamp_int(free_high - held_low, 0, free_high);
-  bounds->vis_low = clamp_int(free_low - held_high, 0, free_low);
+  for (; index != NONE; index = model->packets[index].prev)
+    if (model->packets[index].state == QUEUED) below += model->packets[index].cells;
+  if (below != model->state.queue[queue].cells_below)
+    fail(cycle, "model: queue %d cells below the region %d, packets hold %d", queue,
+         model->state.queue[queue].cells_below, below);
 }
 
-/* ports that can win against every other port with lengths in [low, high] */
-static int winners(const int *low, const int *high, int arrival_port, int cells) {
-  int mask = 0;
-  int v;
-  int p;
-  for (v = 0; v < PORTS; v++) {
-    int best = high[v] + (v == arrival_port ? cells : 0);
-    int wins = 1;
-    for (p = 0; p < PORTS && wins; p++) {
-      int other = low[p] + (p == arrival_port ? cells : 0);
-      if (p != v && (other > best || (other == best && p < v))) wins = 0;
-    }
-    if (wins) mask |= 1 << v;
-  }
-  return mask;
-}
+/* arrivals of one decision cycle */
 
-/*
-  Victim ports the block may choose. A port may be longer in the block by
-  what left it within the window and shorter by an open start and by claims
-  that the model still holds as potential.
-*/
-static int legal_victim_ports(int arrival_port, int cells, const struct bounds *bounds) {
-  int low[PORTS];
-  int high[PORTS];
+/* queues an arrival could claim from, for the start and claim meeting count */
+static int victim_before(const struct sbm_decide_arrival *arrival) {
+  int n = cells_of(arrival->length);
+  int victim = 0;
+  int best = -1;
   int p;
   int c;
-  int k;
-
   for (p = 0; p < PORTS; p++) {
-    int largest = 0;
-    int len = port_len(p);
-    int restored = 0;
-    for (c = 0; c < CLASSES; c++) {
-      largest = max_int(largest, bounds->pending[p * CLASSES + c]);
-      restored += model->restored[p * CLASSES + c];
+    int len = p == arrival->port ? n : 0;
+    for (c = 0; c < CLASSES; c++) len += model->state.queue[p * CLASSES + c].len;
+    if (len > best) {
+      best = len;
+      victim = p;
     }
-    high[p] = len;
-    low[p] = len - largest - restored;
   }
-  for (k = 0; k < model->departures.count; k++) {
-    const struct event *item =
-        &model->departures.items[(model->departures.head + k) % model->departures.capacity];
-    if (item->cycle >= model->cycle - VICTIM_WINDOW - DECISION_LAG)
-      high[item->queue / CLASSES] += item->cells;
-  }
-  for (p = 0; p < PORTS; p++) low[p] -= port_potential(p);
-  return winners(low, high, arrival_port, cells);
+  return victim;
 }
 
-/*
-  Cells that the block may have claimed from a queue although the model put
-  the claim elsewhere: the potential and the other classes' share of every
-  open push-out on the port that allows the queue's class.
-*/
-static int unplaced_claim(int queue) {
-  int port = queue / CLASSES;
-  int cls = queue % CLASSES;
-  int sum = 0;
-  int index;
-  int k;
-  for (k = 0; k < model->active_count; k++) {
-    const struct record *record = &model->records[model->active[k]];
-    if (record->port == port && (record->allowed >> cls & 1)) sum += record->potential + record->total;
-  }
-  for (index = model->claim_head[queue]; index != NONE; index = model->entries[index].next) {
-    const struct record *record = &model->records[model->entries[index].record];
-    if (record->port == port && (record->allowed >> cls & 1)) sum -= model->entries[index].amount;
-  }
-  return max_int(0, sum);
-}
-
-/*
-  Largest and smallest offers of one port over the reachable states. Claims
-  are open for a few cycles only, so the largest offer ignores them.
-*/
-static void port_offers(int port, const struct bounds *bounds, int *high, int *low) {
+static void press(int cycle, const struct sbm_decide_arrival *arrival, int victim) {
   int c;
   for (c = 0; c < CLASSES; c++) {
-    int q = port * CLASSES + c;
-    int late = deque_since(&model->departures, model->cycle - DECISION_LAG, q);
-    int len_high = model->stored[q] + late;
-    int elig_high = min_int(len_high, model->committed[q] + late);
-    int unplaced = unplaced_claim(q) + model->restored[q];
-    int len_low = queue_len(q) - bounds->pending[q] - unplaced;
-    int seen = model->committed[q] - recent_commits(q, model->cycle - COMMIT_WINDOW - DECISION_LAG);
-    int elig_low = seen - model->claim[q] - unplaced - (seen > 0 ? bounds->pending[q] : 0);
-    elig_low = clamp_int(elig_low, 0, max_int(0, len_low));
-    high[c] = offer(len_high, elig_high, bounds->resv_low[c]);
-    low[c] = offer(len_low, elig_low, bounds->resv_high[c]);
+    int queue = victim * CLASSES + c;
+    if (victim == arrival->port && c >= arrival->cls) continue;
+    if (model->started_cycle[queue] >= cycle - 1) model->counts[SBM_COUNT_START_CLAIM_MEETINGS]++;
+    model->pressed_cycle[queue] = cycle;
   }
 }
 
-static void format_ports(char *text, size_t size, int mask) {
-  int length = 0;
-  int p;
-  text[0] = 0;
-  for (p = 0; p < PORTS; p++)
-    if (mask >> p & 1)
-      length += snprintf(text + length, size - (size_t)length, "%s%d", length ? "," : "", p);
-}
+static void decide_packet(int cycle, int index, int *surplus_before) {
+  struct packet *packet;
+  struct sbm_decide_arrival arrival;
+  struct sbm_decide_result result;
+  int window_before[CLASSES];
+  int victim;
+  int port;
+  int c;
 
-/* claims */
+  packet = &model->packets[index];
+  arrival.port = packet->queue / CLASSES;
+  arrival.cls = packet->queue % CLASSES;
+  arrival.length = packet->length;
+  port = 0;
+  for (c = 0; c < CLASSES; c++) window_before[c] = 0;
+  victim = victim_before(&arrival);
+  if (model->state.pushout) {
+    /* the victim port is not known yet, so keep every window count */
+    static int counts_before[QUEUES];
+    int q;
+    for (q = 0; q < QUEUES; q++) counts_before[q] = model->state.queue[q].window_count;
+    decide_core(&model->state, &arrival, &result);
+    port = result.victim_port;
+    for (c = 0; c < CLASSES; c++) window_before[c] = counts_before[port * CLASSES + c];
+  } else {
+    decide_core(&model->state, &arrival, &result);
+  }
+  packet = &model->packets[index];
+  packet->decided = 1;
 
-static int entry_new(int record, int amount) {
-  int index;
-  if (model->entry_free == NONE) {
-    int old = model->entry_capacity;
-    int k;
-    model->entries = (struct entry *)grow(model->entries, &model->entry_capacity, old + 1, sizeof *model->entries);
-    for (k = model->entry_capacity - 1; k >= old; k--) {
-      model->entries[k].next = model->entry_free;
-      model->entry_free = k;
+  model->counts[SBM_COUNT_VERDICTS]++;
+  if (model->state.pushout && result.deficit > 0) press(cycle, &arrival, victim);
+  if (result.visible > 0 && *surplus_before > 0 && result.code != DROP_MALFORMED)
+    model->counts[SBM_COUNT_SURPLUS_REUSE]++;
+  if (result.code == ADMIT || result.code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_ADMITTED_CELLS] += result.cells;
+  if (result.code == DROP_POLICY) model->counts[SBM_COUNT_POLICY_DROPS]++;
+  if (result.code == DROP_POLICY && result.ideal_code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_DROP_DEVIATIONS]++;
+
+  if (result.code == ADMIT_PUSHOUT) {
+    model->counts[SBM_COUNT_PUSHOUT_VERDICTS]++;
+    if (result.ideal_victim_port != result.victim_port) model->counts[SBM_COUNT_PORT_DEVIATIONS]++;
+    if (result.ideal_victim_port != result.victim_port || result.ideal_victim_class != result.victim_class)
+      model->counts[SBM_COUNT_INVERSIONS]++;
+    if (result.beyond_decision) model->counts[SBM_COUNT_BEYOND_DECISIONS]++;
+    *surplus_before += result.surplus;
+    for (c = 0; c < CLASSES; c++) {
+      const struct sbm_decide_claim *taken = &result.claim[c];
+      int queue = port * CLASSES + c;
+      int k;
+      if (taken->taken == 0) continue;
+      for (k = window_before[c] - taken->named; k < window_before[c]; k++) {
+        struct packet *named = &model->packets[model->window_packet[queue][k]];
+        named->state = NAMED;
+        named->in_window = 0;
+        named->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
+        named->covered = named->cells;
+      }
+      if (taken->beyond > 0) beyond_mark(cycle, queue, taken->beyond);
     }
   }
-  index = model->entry_free;
-  model->entry_free = model->entries[index].next;
-  model->entries[index].record = record;
-  model->entries[index].amount = amount;
-  model->entries[index].next = NONE;
-  model->records[record].live++;
-  model->records[record].total += amount;
-  return index;
+
+  /* compare with the verdict seen */
+  packet = &model->packets[index];
+  packet->cells = result.cells;
+  if (!packet->verdict_seen) {
+    check(0, cycle, "packet %d (pipe %d, descriptor cycle %d) has no verdict in cycle %d, expected %s",
+          packet->id, packet->pipe, packet->descriptor_cycle, packet->descriptor_cycle + VERDICT_LATENCY,
+          code_names[result.code & 7]);
+  } else {
+    check(packet->code == result.code && packet->victim_port == result.victim_port &&
+              packet->victim_class == result.victim_class,
+          cycle,
+          "packet %d (pipe %d, port %d class %d, %d cells, vis %d, d %d): verdict %s port %d class %d, "
+          "expected %s port %d class %d",
+          packet->id, packet->pipe, arrival.port, arrival.cls, result.cells, result.visible, result.deficit,
+          code_names[packet->code & 7], packet->victim_port, packet->victim_class, code_names[result.code & 7],
+          result.victim_port, result.victim_class);
+  }
+
+  if (result.code == ADMIT || result.code == ADMIT_PUSHOUT) {
+    packet->state = IN_FLIGHT;
+  } else {
+    check(packet->addresses == 0, cycle, "packet %d is dropped but received %d addresses", packet->id,
+          packet->addresses);
+    if (packet->addresses == 0) packet_remove(index);
+  }
 }
 
-static void claim_add(int queue, int record, int amount) {
-  int index;
-  if (amount <= 0) return;
-  index = entry_new(record, amount);
-  if (model->claim_tail[queue] != NONE) model->entries[model->claim_tail[queue]].next = index;
-  else model->claim_head[queue] = index;
-  model->claim_tail[queue] = index;
-  model->claim[queue] += amount;
+static int compare_arrivals(const void *left, const void *right) {
+  const struct packet *a = &model->packets[*(const int *)left];
+  const struct packet *b = &model->packets[*(const int *)right];
+  if (a->descriptor_cycle != b->descriptor_cycle) return a->descriptor_cycle - b->descriptor_cycle;
+  return a->pipe - b->pipe;
 }
 
-/* drop emptied entries of a queue's claim list */
-static void claim_compact(int queue) {
-  int *link = &model->claim_head[queue];
-  model->claim_tail[queue] = NONE;
-  while (*link != NONE) {
-    int index = *link;
-    struct entry *entry = &model->entries[index];
-    if (entry->amount > 0) {
-      model->claim_tail[queue] = index;
-      link = &entry->next;
+static void arrivals_decide(int cycle) {
+  int taken = 0;
+  int surplus = 0;
+  int k;
+  while (taken < model->arrival_count &&
+         model->packets[model->arrivals[taken]].descriptor_cycle + DECISION_DELAY <= cycle)
+    taken++;
+  if (taken > 1) qsort(model->arrivals, (size_t)taken, sizeof(int), compare_arrivals);
+  for (k = 0; k < taken; k++) {
+    int index = model->arrivals[k];
+    if (model->packets[index].descriptor_cycle + DECISION_DELAY != cycle) {
+      fail(cycle, "model: packet %d decided late", model->packets[index].id);
       continue;
     }
-    model->records[entry->record].live--;
-    *link = entry->next;
-    entry->next = model->entry_free;
-    model->entry_free = index;
+    decide_packet(cycle, index, &surplus);
   }
+  memmove(model->arrivals, model->arrivals + taken, sizeof(int) * (size_t)(model->arrival_count - taken));
+  model->arrival_count -= taken;
 }
 
-/* oldest claims are covered first; returns whether any was an inversion */
-static void record_activate(int index);
+/* delayed state events of one decision cycle */
 
-/*
-  An eviction that covers the rest of a queue's claim may overshoot a smaller
-  claim in the block, which then sits on another class. All but one cell of
-  what it covers stays drawable as potential for that reason.
-*/
-static int claim_use(int queue, int amount) {
-  int inversion = 0;
-  int index = model->claim_head[queue];
-  int port = queue / CLASSES;
-  int cls = queue % CLASSES;
-  int covers_rest = amount >= model->claim[queue];
-  model->claim[queue] -= amount;
-  while (amount > 0 && index != NONE) {
-    struct entry *entry = &model->entries[index];
-    struct record *record = &model->records[entry->record];
-    int used = min_int(entry->amount, amount);
-    if (used > 0 && (record->exact_port != port || !(record->exact_mask >> cls & 1))) inversion = 1;
-    entry->amount -= used;
-    record->total -= used;
-    amount -= used;
-    if (covers_rest && used > 0) {
-      record->potential += amount == 0 ? used - 1 : used;
-      record_activate(entry->record);
-    }
-    index = entry->next;
+static int compare_events(const void *left, const void *right) {
+  const struct event *a = (const struct event *)left;
+  const struct event *b = (const struct event *)right;
+  if (a->kind != b->kind) return a->kind - b->kind;
+  return a->pipe - b->pipe;
+}
+
+static void commit_apply(int cycle, int index) {
+  struct packet *packet = &model->packets[index];
+  struct sbm_decide_queue *queue = &model->state.queue[packet->queue];
+  if (!packet->decided || packet->state != IN_FLIGHT) {
+    fail(cycle, "packet %d commits without an admission", packet->id);
+    return;
   }
-  claim_compact(queue);
-  return inversion;
-}
-
-static void record_activate(int index) {
-  if (model->records[index].active) return;
-  model->active =
-      (int *)grow(model->active, &model->active_capacity, model->active_count + 1, sizeof(int));
-  model->active[model->active_count++] = index;
-  model->records[index].active = 1;
-}
-
-/* the named class took at least one cell, which stays */
-static int movable(int index, int cls) {
-  const struct entry *entry = &model->entries[index];
-  return entry->amount - (model->records[entry->record].cls == cls ? 1 : 0);
-}
-
-/*
-  The block may have split a claim over the classes differently from the
-  model when its elig lagged. An eviction on a queue the model holds no claim
-  for moves the same verdict's claim over from the port's other queues.
-*/
-static int claim_move(int queue, int cells) {
-  int port = queue / CLASSES;
-  int cls = queue % CLASSES;
-  int best = NONE;
-  int moved = 0;
-  int c;
-  for (c = 0; c < CLASSES; c++) {
-    int index;
-    if (c == cls) continue;
-    for (index = model->claim_head[port * CLASSES + c]; index != NONE; index = model->entries[index].next) {
-      const struct record *record = &model->records[model->entries[index].record];
-      if (record->port == port && (record->allowed >> cls & 1) && movable(index, c) > 0 &&
-          (best == NONE || model->entries[index].record < best))
-        best = model->entries[index].record;
-    }
-  }
-  if (best == NONE) return 0;
-  for (c = 0; c < CLASSES && moved < cells; c++) {
-    int other = port * CLASSES + c;
-    int index;
-    if (c == cls) continue;
-    for (index = model->claim_head[other]; index != NONE && moved < cells; index = model->entries[index].next) {
-      struct entry *entry = &model->entries[index];
-      int amount;
-      if (entry->record != best) continue;
-      amount = min_int(movable(index, c), cells - moved);
-      if (amount <= 0) continue;
-      entry->amount -= amount;
-      model->records[best].total -= amount;
-      model->claim[other] -= amount;
-      moved += amount;
-    }
-    claim_compact(other);
-  }
-  claim_add(queue, best, moved);
-  return moved;
-}
-
-static int class_count(int mask) {
-  int count = 0;
-  for (; mask; mask &= mask - 1) count++;
-  return count;
-}
-
-/* draws go to the push-out that fits the fewest classes, then to the oldest */
-static int narrower(int index, int other) {
-  int classes = class_count(model->records[index].allowed);
-  int other_classes = class_count(model->records[other].allowed);
-  return classes < other_classes || (classes == other_classes && index < other);
-}
-
-/*
-  Draws are matched to push-outs greedily, so a class may find the potential
-  it fits already taken by another class. Then any potential of the port is
-  drawn, as long as an open push-out there allows the class.
-*/
-static int draw_elsewhere(int port, int cls) {
-  int fits = 0;
-  int best = NONE;
-  int k;
-  for (k = 0; k < model->active_count; k++) {
-    const struct record *record = &model->records[model->active[k]];
-    if (record->port != port) continue;
-    if (record->allowed >> cls & 1) fits = 1;
-    if (record->potential > 0 && (best == NONE || model->active[k] < best)) best = model->active[k];
-  }
-  return fits ? best : NONE;
-}
-
-/*
-  The block's deficit is larger than the model's when it had not yet counted
-  recent frees. The difference is held as potential claim and becomes real
-  when the block evicts for it.
-*/
-static int claim_draw(int queue, int cells) {
-  int port = queue / CLASSES;
-  int cls = queue % CLASSES;
-  int best = NONE;
-  int amount;
-  int k;
-  for (k = 0; k < model->active_count; k++) {
-    const struct record *record = &model->records[model->active[k]];
-    if (record->port == port && (record->allowed >> cls & 1) && record->potential > 0 &&
-        (best == NONE || narrower(model->active[k], best)))
-      best = model->active[k];
-  }
-  if (best == NONE) best = draw_elsewhere(port, cls);
-  if (best == NONE) return 0;
-  amount = min_int(cells, model->records[best].potential);
-  model->records[best].potential -= amount;
-  model->free_cells += amount;
-  claim_add(queue, best, amount);
-  return amount;
-}
-
-/* return a claim that a dequeue start contradicts to its verdict's potential */
-static void claim_release(int queue, int amount) {
-  int index;
-  int last = NONE;
-  while (amount > 0 && model->claim_head[queue] != NONE) {
-    for (index = model->claim_head[queue]; index != NONE; index = model->entries[index].next)
-      if (model->entries[index].amount > 0) last = index;
-    if (last == NONE) break;
-    {
-      struct entry *entry = &model->entries[last];
-      int released = min_int(entry->amount, amount);
-      struct record *record = &model->records[entry->record];
-      entry->amount -= released;
-      record->total -= released;
-      amount -= released;
-      model->claim[queue] -= released;
-      model->free_cells -= released;
-      record->potential += released;
-      record_activate(entry->record);
-    }
-    claim_compact(queue);
-    last = NONE;
-  }
-}
-
-static void record_release(int index) {
-  struct record *record = &model->records[index];
-  int c;
-  for (c = 0; c < CLASSES; c++) {
-    int queue = record->port * CLASSES + c;
-    int entry;
-    for (entry = model->claim_head[queue]; entry != NONE; entry = model->entries[entry].next) {
-      int amount = model->entries[entry].amount;
-      if (model->entries[entry].record != index) continue;
-      model->entries[entry].amount = 0;
-      record->total -= amount;
-      record->potential += amount;
-      model->claim[queue] -= amount;
-      model->free_cells -= amount;
-    }
-    claim_compact(queue);
-  }
-}
-
-/* evicted cells beyond the claim are surplus */
-static void eviction_apply(int queue, int cells, int use) {
-  int surplus = cells - use;
-  model->stored[queue] -= cells;
-  model->committed[queue] -= cells;
-  model->admitted -= cells;
-  model->free_cells += surplus;
-  if (surplus) deque_push(&model->surpluses, model->cycle, queue, surplus);
-}
-
-/* returns whether an inversion was counted, or -1 when no claim covers the eviction */
-static int eviction_claim(int queue, int cells) {
-  int use;
-  int inversion;
-  if (model->claim[queue] == 0 && !claim_move(queue, 1)) claim_draw(queue, 1);
-  if (model->claim[queue] == 0) return -1;
-  use = min_int(cells, model->claim[queue]);
-  inversion = claim_use(queue, use);
-  if (inversion) model->counts[SBM_COUNT_INVERSIONS]++;
-  eviction_apply(queue, cells, use);
-  return inversion;
-}
-
-static void orphan_add(int cycle, int id, int queue, int cells) {
-  struct orphan *orphan;
-  model->orphans = (struct orphan *)grow(model->orphans, &model->orphan_capacity, model->orphan_count + 1,
-                        sizeof *model->orphans);
-  orphan = &model->orphans[model->orphan_count++];
-  orphan->cycle = cycle;
-  orphan->id = id;
-  orphan->queue = queue;
-  orphan->cells = cells;
-  eviction_apply(queue, cells, 0);
-}
-
-static void orphan_undo(const struct orphan *orphan) {
-  deque_push(&model->surpluses, orphan->cycle, orphan->queue, -orphan->cells);
-  model->stored[orphan->queue] += orphan->cells;
-  model->committed[orphan->queue] += orphan->cells;
-  model->admitted += orphan->cells;
-  model->free_cells -= orphan->cells;
-}
-
-/* put orphaned packets back so that a push-out verdict sees the state it was decided on */
-static void orphans_restore(void) {
-  int k;
-  for (k = 0; k < model->orphan_count; k++) {
-    orphan_undo(&model->orphans[k]);
-    model->restored[model->orphans[k].queue] += model->orphans[k].cells;
-  }
-}
-
-/* orphans on queues that the verdict has just claimed are covered by it */
-static void orphans_settle(void) {
-  int count = model->orphan_count;
-  int kept = 0;
-  int k;
-  for (k = 0; k < count; k++) {
-    struct orphan orphan = model->orphans[k];
-    model->restored[orphan.queue] = 0;
-    if (model->claim[orphan.queue] > 0) {
-      eviction_claim(orphan.queue, orphan.cells);
-    } else {
-      model->orphans[kept++] = orphan;
-      eviction_apply(orphan.queue, orphan.cells, 0);
-    }
-  }
-  model->orphan_count = kept;
-}
-
-/* with no verdict left to come, an orphan takes a misplaced or potential claim */
-static void orphans_expire(int cycle) {
-  int k;
-  for (k = 0; k < model->orphan_count; k++) {
-    struct orphan orphan = model->orphans[k];
-    if (orphan.cycle >= cycle - DECISION_LAG) continue;
-    model->orphans[k--] = model->orphans[--model->orphan_count];
-    orphan_undo(&orphan);
-    if (eviction_claim(orphan.queue, orphan.cells) >= 0) continue;
-    eviction_apply(orphan.queue, orphan.cells, 0);
-    fail(orphan.cycle, orphan.id,
-         "expected no eviction, queue %d has no outstanding claim, seen %d cells", orphan.queue,
-         orphan.cells);
-    model->pending_error = 1;
-  }
-}
-
-/* a claim on the port or a push-out since the response may hold the head back */
-static int empty_excused(int queue, int first_record) {
-  int port = queue / CLASSES;
-  int cls = queue % CLASSES;
-  int c;
-  int k;
-  for (c = 0; c < CLASSES; c++)
-    if (model->claim[port * CLASSES + c] > 0) return 1;
-  for (k = 0; k < model->active_count; k++) {
-    const struct record *record = &model->records[model->active[k]];
-    if (record->port == port && record->potential > 0 && (record->allowed >> cls & 1)) return 1;
-  }
-  for (k = first_record; k < model->record_count; k++)
-    if (model->records[k].port == port && (model->records[k].allowed >> cls & 1)) return 1;
-  return 0;
-}
-
-static void empties_expire(int cycle) {
-  int k;
-  for (k = 0; k < model->empty_count; k++) {
-    struct orphan empty = model->empties[k];
-    if (empty.cycle >= cycle - DECISION_LAG) continue;
-    model->empties[k--] = model->empties[--model->empty_count];
-    if (packet_find(empty.id) == NONE || empty_excused(empty.queue, empty.cells)) continue;
-    fail(empty.cycle, empty.id, "expected a start of queue %d (head committed by %d),"
-         " seen an empty response", empty.queue, model->packets[packet_find(empty.id)].commit_cycle);
-    model->pending_error = 1;
-  }
-}
-
-/* an error found at a tick is returned by the next event */
-static int take_pending(int cycle) {
-  model->cycle = cycle;
-  orphans_expire(cycle);
-  empties_expire(cycle);
-  if (!model->pending_error) return 0;
-  model->pending_error = 0;
-  return 1;
-}
-
-/* configuration */
-
-static void clear_state(void) {
-  int k;
-  model->cycle = 0;
-  model->free_cells = model->num_cells;
-  model->admitted = 0;
-  model->reading = 0;
-  for (k = 0; k < CLASSES; k++) {
-    model->resv[k] = 0;
-    model->alpha[k] = 0;
-  }
-  for (k = 0; k < QUEUES; k++) {
-    model->stored[k] = 0;
-    model->committed[k] = 0;
-    model->claim[k] = 0;
-    model->head[k] = NONE;
-    model->tail[k] = NONE;
-    model->claim_head[k] = NONE;
-    model->claim_tail[k] = NONE;
-    model->restored[k] = 0;
-  }
-  for (k = 0; k < PORTS; k++) model->request[k] = NONE;
-  model->requests_tracked = 0;
-
-  free(model->packets);
-  model->packets = NULL;
-  model->packet_capacity = 0;
-  model->packet_free = NONE;
-  model->packet_count = 0;
-  free(model->buckets);
-  model->buckets = NULL;
-  rehash(1024);
-
-  free(model->entries);
-  model->entries = NULL;
-  model->entry_capacity = 0;
-  model->entry_free = NONE;
-  free(model->records);
-  model->records = NULL;
-  model->record_count = 0;
-  model->record_capacity = 0;
-  free(model->active);
-  model->active = NULL;
-  model->active_count = 0;
-  model->active_capacity = 0;
-
-  free(model->orphans);
-  model->orphans = NULL;
-  model->orphan_count = 0;
-  model->orphan_capacity = 0;
-  free(model->empties);
-  model->empties = NULL;
-  model->empty_count = 0;
-  model->empty_capacity = 0;
-  model->pending_error = 0;
-
-  free(model->frees.items);
-  free(model->surpluses.items);
-  free(model->departures.items);
-  memset(&model->frees, 0, sizeof model->frees);
-  memset(&model->surpluses, 0, sizeof model->surpluses);
-  memset(&model->departures, 0, sizeof model->departures);
-  for (k = 0; k < HISTORY; k++) model->history[k].cycle = NONE;
-  model->error[0] = 0;
-}
-
-void sbm_model_init(int num_cells, int read_latency, int pushout) {
-  if (model) {
-    model->num_cells = 0;
-    clear_state();
-    free(model->buckets);
-    free(model);
-  }
-  model = (struct model *)calloc(1, sizeof *model);
-  if (!model) exit(2);
-  model->num_cells = num_cells;
-  model->read_latency = read_latency;
-  model->pushout = pushout != 0;
-  clear_state();
-}
-
-void sbm_model_reset(void) {
-  if (model) clear_state();
-}
-
-void sbm_model_set_resv(int cls, int cells) {
-  if (model && cls >= 0 && cls < CLASSES) model->resv[cls] = cells;
-}
-
-void sbm_model_set_alpha(int cls, int exponent) {
-  if (model && cls >= 0 && cls < CLASSES) model->alpha[cls] = clamp_int(exponent, SBM_ALPHA_MIN, SBM_ALPHA_MAX);
-}
-
-/*
-  The block's claim on a queue never exceeds the queue's committed cells, and
-  a claim only shrinks after its verdict. So a verdict's potential is cut to
-  what its allowed queues still hold beyond its placed claims, counting
-  evictions that still wait for their verdict.
-*/
-static void potential_limit(struct record *record) {
-  int room = -record->total;
-  int c;
-  int k;
-  for (c = 0; c < CLASSES; c++)
-    if (record->allowed >> c & 1) room += model->committed[record->port * CLASSES + c];
-  for (k = 0; k < model->orphan_count; k++)
-    if (model->orphans[k].queue / CLASSES == record->port &&
-        (record->allowed >> (model->orphans[k].queue % CLASSES) & 1))
-      room += model->orphans[k].cells;
-  record->potential = clamp_int(record->potential, 0, max_int(0, room));
-}
-
-void sbm_model_tick(int cycle) {
-  struct snapshot *snapshot;
-  int k;
-  if (!model) return;
-  model->cycle = cycle;
-  orphans_expire(cycle);
-  empties_expire(cycle);
-  deque_prune(&model->frees, cycle - FREE_WINDOW - DECISION_LAG);
-  deque_prune(&model->surpluses, cycle - SURPLUS_WINDOW - DECISION_LAG);
-  deque_prune(&model->departures, cycle - VICTIM_WINDOW - DECISION_LAG);
-
-  for (k = 0; k < model->active_count; k++) {
-    struct record *record = &model->records[model->active[k]];
-    if (record->live > 0 && cycle - record->cycle > CLAIM_TIMEOUT) record_release(model->active[k]);
-    potential_limit(record);
-    if (record->live == 0 && record->potential == 0) {
-      record->active = 0;
-      model->active[k--] = model->active[--model->active_count];
-    }
-  }
-
-  snapshot = &model->history[((unsigned)cycle) % HISTORY];
-  snapshot->cycle = cycle;
-  live_lengths(snapshot->len);
-  /* the block may have applied a start that the ports show later */
-  for (k = 0; k < QUEUES; k++) snapshot->short_len[k] = snapshot->len[k] - pending_head(k);
-  memcpy(snapshot->resv, model->resv, sizeof snapshot->resv);
-  memcpy(snapshot->alpha, model->alpha, sizeof snapshot->alpha);
-}
-
-/* verdicts */
-
-static int check_pushout(int cycle, int id, int cells, int arrival, int code, int port, int cls,
-                         const struct decision *exact, const struct bounds *bounds, int *ports) {
-  int arrival_port = arrival / CLASSES;
-  int arrival_class = arrival % CLASSES;
-  int high[CLASSES];
-  int low[CLASSES];
-  char legal[32];
-  int c;
-  int p;
-
-  *ports = legal_victim_ports(arrival_port, cells, bounds);
-  format_ports(legal, sizeof legal, *ports);
-
-  if (code == ADMIT) {
-    model->counts[SBM_COUNT_CHECKS]++;
-    if (bounds->vis_high < cells)
-      return fail(cycle, id, "expected %s, legal vis %d..%d < n %d, seen ADMIT (over-admission)",
-                  code_names[exact->code], bounds->vis_low, bounds->vis_high, cells);
-    return 0;
-  }
-
-  model->counts[SBM_COUNT_CHECKS]++;
-  if (bounds->vis_low >= cells)
-    return fail(cycle, id, "expected ADMIT, legal vis %d..%d >= n %d, seen %s", bounds->vis_low,
-                bounds->vis_high, cells, code_names[code]);
-
-  if (code == DROP_POLICY) {
-    int need = cells - bounds->vis_low;
-    model->counts[SBM_COUNT_CHECKS]++;
-    for (p = 0; p < PORTS; p++) {
-      int allowed = allowed_classes(p, arrival_port, arrival_class);
-      int sum = 0;
-      if (!(*ports >> p & 1)) continue;
-      port_offers(p, bounds, high, low);
-      for (c = 0; c < CLASSES; c++)
-        if (allowed >> c & 1) sum += low[c];
-      if (sum < need) return 0;
-    }
-    return fail(cycle, id, "expected %s port %d class %d, legal ports {%s} offer every deficit up to %d,"
-                " seen DROP_POLICY",
-                code_names[exact->code], exact->port, exact->cls, legal, need);
-  }
-
-  /* ADMIT_PUSHOUT */
-  {
-    int allowed = allowed_classes(port, arrival_port, arrival_class);
-    int need = cells - min_int(bounds->vis_high, cells - 1);
-    int sum = 0;
-    model->counts[SBM_COUNT_CHECKS] += 4;
-    if (!(*ports >> port & 1))
-      return fail(cycle, id, "expected %s port %d class %d, legal ports {%s},"
-                  " seen ADMIT_PUSHOUT port %d class %d",
-                  code_names[exact->code], exact->port, exact->cls, legal, port, cls);
-    if (!(allowed >> cls & 1))
-      return fail(cycle, id, "expected %s port %d class %d, own port needs a class below %d,"
-                  " seen ADMIT_PUSHOUT port %d class %d",
-                  code_names[exact->code], exact->port, exact->cls, arrival_class, port, cls);
-    port_offers(port, bounds, high, low);
-    for (c = 0; c < cls; c++)
-      if ((allowed >> c & 1) && low[c] > 0)
-        return fail(cycle, id, "expected %s port %d class %d, class %d offers at least %d,"
-                    " seen ADMIT_PUSHOUT port %d class %d",
-                    code_names[exact->code], exact->port, exact->cls, c, low[c], port, cls);
-    if (high[cls] <= 0)
-      return fail(cycle, id, "expected %s port %d class %d, class %d offers nothing,"
-                  " seen ADMIT_PUSHOUT port %d class %d",
-                  code_names[exact->code], exact->port, exact->cls, cls, port, cls);
-    for (c = cls; c < CLASSES; c++)
-      if (allowed >> c & 1) sum += high[c];
-    if (sum < need)
-      return fail(cycle, id, "expected %s port %d class %d, offers at most %d for deficit %d,"
-                  " seen ADMIT_PUSHOUT port %d class %d",
-                  code_names[exact->code], exact->port, exact->cls, sum, need, port, cls);
-  }
-  return 0;
-}
-
-static int check_threshold(int cycle, int id, int cells, int arrival, int code,
-                           const struct decision *exact, const struct bounds *bounds) {
-  int cls = arrival % CLASSES;
-  int len = queue_len(arrival);
-  int len_low = len - bounds->pending[arrival];
-  int high = threshold(bounds->free_high, bounds->alpha_high[cls]);
-  int low = threshold(bounds->free_low, bounds->alpha_low[cls]);
-  model->counts[SBM_COUNT_CHECKS]++;
-  if (code == ADMIT) {
-    if (bounds->vis_high < cells)
-      return fail(cycle, id, "expected %s, legal vis %d..%d < n %d, seen ADMIT (over-admission)",
-                  code_names[exact->code], bounds->vis_low, bounds->vis_high, cells);
-    if (len_low + cells > bounds->resv_high[cls] && len_low + cells > high)
-      return fail(cycle, id, "expected %s, len %d + n %d above resv %d and threshold %d,"
-                  " seen ADMIT",
-                  code_names[exact->code], len_low, cells, bounds->resv_high[cls], high);
-    return 0;
-  }
-  if (bounds->vis_low >= cells && (len + cells <= bounds->resv_low[cls] || len + cells <= low))
-    return fail(cycle, id, "expected ADMIT, vis %d..%d, len %d + n %d within resv %d or threshold %d..%d,"
-                " seen DROP_THRESHOLD",
-                bounds->vis_low, bounds->vis_high, len, cells, bounds->resv_low[cls], low, high);
-  return 0;
-}
-
-static void apply_pushout(int cells, int arrival, int port, int cls,
-                          const struct decision *exact, const struct bounds *bounds) {
-  int allowed = allowed_classes(port, arrival / CLASSES, arrival % CLASSES);
-  int firm = clamp_int(cells - bounds->vis_high, 1, cells);
-  int rest = firm;
-  int taken = 0;
-  int index;
-  struct record *record;
-  int c;
-
-  model->records = (struct record *)grow(model->records, &model->record_capacity, model->record_count + 1,
-                        sizeof *model->records);
-  index = model->record_count++;
-  record = &model->records[index];
-  record->port = port;
-  record->cls = cls;
-  record->allowed = allowed & ~((1 << cls) - 1);
-  record->potential = max_int(0, cells - bounds->vis_low - firm);
-  record->exact_port = exact->port;
-  record->exact_mask = exact->mask;
-  record->live = 0;
-  record->total = 0;
-  record->cycle = model->cycle;
-  record->active = 0;
-  record_activate(index);
-
-  for (c = cls; c < CLASSES && rest > 0; c++) {
-    int q = port * CLASSES + c;
-    int take;
-    if (!(allowed >> c & 1)) continue;
-    take = min_int(offer(queue_len(q), queue_elig(q), model->resv[c]), rest);
-    if (take <= 0) continue;
-    claim_add(q, index, take);
-    rest -= take;
-    taken += take;
-  }
-
-  /* the block found offers the model does not see, so the rest goes where cells are */
-  for (c = cls; c < CLASSES && rest > 0; c++) {
-    int q = port * CLASSES + c;
-    int take;
-    if (!(allowed >> c & 1)) continue;
-    take = min_int(max_int(0, model->committed[q] - model->claim[q]), rest);
-    if (take <= 0) continue;
-    claim_add(q, index, take);
-    rest -= take;
-    taken += take;
-  }
-  model->free_cells -= cells - taken;
-}
-
-static int verdict_event(int cycle, int pipe, int packet_id, int port, int cls, int length, int code,
-                         int victim_port_seen, int victim_class_seen) {
-  int cells = (length + CELL_BYTES - 1) / CELL_BYTES;
-  int arrival = (port & 7) * CLASSES + (cls & 7);
-  int malformed = length <= 0 || length > MAX_LENGTH;
-  struct decision exact;
-  struct bounds bounds;
-  int ports = 0;
-  int error = 0;
-
-  (void)pipe;
-  model->cycle = cycle;
-  model->counts[SBM_COUNT_VERDICTS]++;
-  if (code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_PUSHOUT_VERDICTS]++;
-
-  model->counts[SBM_COUNT_CHECKS] += 2;
-  if (code < 0 || code > DROP_MALFORMED)
-    return fail(cycle, packet_id, "expected a code 0..4, seen %d", code);
-  if (code != ADMIT_PUSHOUT && (victim_port_seen || victim_class_seen))
-    error = fail(cycle, packet_id, "expected victim 0/0 with %s, seen %d/%d", code_names[code],
-                 victim_port_seen, victim_class_seen);
-
-  model->counts[SBM_COUNT_CHECKS]++;
-  if (malformed) {
-    if (code != DROP_MALFORMED) {
-      model->counts[SBM_COUNT_VERDICT_DEVIATIONS]++;
-      return fail(cycle, packet_id, "expected DROP_MALFORMED for length %d, seen %s", length,
-                  code_names[code]);
-    }
-    return error;
-  }
-  if (code == DROP_MALFORMED)
-    return fail(cycle, packet_id, "length %d is well formed, seen DROP_MALFORMED", length);
-
-  model->counts[SBM_COUNT_CHECKS]++;
-  if (model->pushout ? code == DROP_THRESHOLD : (code == ADMIT_PUSHOUT || code == DROP_POLICY))
-    error = fail(cycle, packet_id, "%s is not a code of the %s build", code_names[code],
-                 model->pushout ? "push-out" : "drop-tail");
-
-  decide_exact(cells, arrival, &exact);
-  compute_bounds(arrival, &bounds);
-  if (code != exact.code) model->counts[SBM_COUNT_VERDICT_DEVIATIONS]++;
-  if (code == ADMIT_PUSHOUT && victim_port_seen != exact.port)
-    model->counts[SBM_COUNT_PORT_DEVIATIONS]++;
-
-  if (!error) {
-    if (model->pushout)
-      error = check_pushout(cycle, packet_id, cells, arrival, code, victim_port_seen & 7,
-                            victim_class_seen & 7, &exact, &bounds, &ports);
-    else
-      error = check_threshold(cycle, packet_id, cells, arrival, code, &exact, &bounds);
-  }
-
-  /* follow the block */
-  if (code == ADMIT || code == ADMIT_PUSHOUT) {
-    if (packet_find(packet_id) != NONE)
-      return fail(cycle, packet_id, "packet id is already admitted");
-    packet_add(packet_id, arrival, cells);
-    model->stored[arrival] += cells;
-    model->admitted += cells;
-    if (code == ADMIT || !model->pushout)
-      model->free_cells -= cells;
-    else
-      apply_pushout(cells, arrival, victim_port_seen & 7, victim_class_seen & 7, &exact, &bounds);
-  }
-  return error;
-}
-
-int sbm_model_verdict(int cycle, int pipe, int packet_id, int port, int cls, int length, int code,
-                      int victim_port_seen, int victim_class_seen) {
-  int pending;
-  int restored;
-  int error;
-  if (!model) return 1;
-  pending = take_pending(cycle);
-  restored = code == ADMIT_PUSHOUT && model->pushout && model->orphan_count;
-  if (restored) orphans_restore();
-  error = verdict_event(cycle, pipe, packet_id, port, cls, length, code, victim_port_seen, victim_class_seen);
-  if (restored) orphans_settle();
-  return pending | error;
-}
-
-/* port events */
-
-static int commit_event(int cycle, int packet_id) {
-  int index;
-  struct packet *packet;
-  model->cycle = cycle;
-  model->counts[SBM_COUNT_CHECKS]++;
-  index = packet_find(packet_id);
-  if (index == NONE) return fail(cycle, packet_id, "expected an admitted packet, seen a commit");
-  packet = &model->packets[index];
-  if (packet->state != IN_FLIGHT)
-    return fail(cycle, packet_id, "expected a packet in flight, seen a second commit");
-  packet->state = COMMITTED;
-  packet->commit_cycle = cycle;
+  packet->state = QUEUED;
   packet->prev = model->tail[packet->queue];
   packet->next = NONE;
   if (packet->prev != NONE) model->packets[packet->prev].next = index;
   else model->head[packet->queue] = index;
   model->tail[packet->queue] = index;
-  model->committed[packet->queue] += packet->cells;
-  return 0;
+  queue->elig += packet->cells;
+  queue->commit_seq = (queue->commit_seq + 1) & SEQ_MASK;
+  window_push(packet->queue, index);
+  model->counts[SBM_COUNT_COMMITS]++;
 }
 
-int sbm_model_commit(int cycle, int packet_id) {
-  int pending;
-  if (!model) return 1;
-  pending = take_pending(cycle);
-  return commit_event(cycle, packet_id) | pending;
-}
-
-static int request_event(int cycle, int port, int cls) {
-  model->cycle = cycle;
-  model->requests_tracked = 1;
-  if (port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES)
-    return fail(cycle, 0, "expected a dequeue request for port 0..7 class 0..7,"
-                " seen %d/%d", port, cls);
-  model->request[port] = cls;
-  return 0;
-}
-
-int sbm_model_request(int cycle, int port, int cls) {
-  int pending;
-  if (!model) return 1;
-  pending = take_pending(cycle);
-  return request_event(cycle, port, cls) | pending;
-}
-
-static int start_event(int cycle, int packet_id) {
-  int index;
-  int queue;
-  int cells;
-  int unclaimed;
-  struct packet *packet;
-  model->cycle = cycle;
-  model->counts[SBM_COUNT_CHECKS] += 2;
-  index = packet_find(packet_id);
-  if (index == NONE) return fail(cycle, packet_id, "expected a queued packet,"
-                                 " seen a dequeue start");
-  packet = &model->packets[index];
-  queue = packet->queue;
-  cells = packet->cells;
-  model->request[queue / CLASSES] = NONE;
-  if (packet->state != COMMITTED)
-    return fail(cycle, packet_id, "expected a committed packet, seen a dequeue start in flight");
-  if (model->head[queue] != index)
-    return fail(cycle, packet_id, "expected packet %d at the head of queue %d, seen a later one",
-                model->packets[model->head[queue]].id, queue);
-
-  unclaimed = max_int(0, model->committed[queue] - model->claim[queue]);
-  if (cells > unclaimed) claim_release(queue, min_int(cells - unclaimed, model->claim[queue]));
-
-  model->stored[queue] -= cells;
-  model->committed[queue] -= cells;
-  model->reading += cells;
-  deque_push(&model->departures, cycle, queue, cells);
+static void report_apply(int cycle, int index) {
+  struct packet *packet = &model->packets[index];
+  struct sbm_decide_queue *queue = &model->state.queue[packet->queue];
+  int surplus = packet->cells - packet->covered;
+  if (queue->beyond < packet->covered || (surplus > 0 && surplus > queue->cells_below)) {
+    fail(cycle, "model: queue %d covers %d cells of %d outstanding", packet->queue, packet->covered, queue->beyond);
+    return;
+  }
+  queue->beyond -= packet->covered;
+  if (surplus > 0) {
+    queue->len -= surplus;
+    queue->elig -= surplus;
+    queue->cells_below -= surplus;
+    model->state.free_cells += surplus;
+  }
+  if (queue->beyond == 0) queue->cells_below = 0;
+  list_remove(index);
   packet_remove(index);
-  return 0;
 }
 
-int sbm_model_start(int cycle, int packet_id) {
-  int pending;
-  if (!model) return 1;
-  pending = take_pending(cycle);
-  return start_event(cycle, packet_id) | pending;
-}
-
-int sbm_model_evict(int cycle, int packet_id, int queue, int cells) {
-  int index;
-  int later;
-  int error;
-  struct packet *packet;
-  if (!model) return 1;
-  error = take_pending(cycle);
-  model->counts[SBM_COUNT_EVICTIONS]++;
-  model->counts[SBM_COUNT_CHECKS] += 4;
-  if (!model->pushout) return fail(cycle, packet_id, "expected no eviction in the drop-tail build,"
-                                   " seen one");
-  index = packet_find(packet_id);
-  if (index == NONE) return fail(cycle, packet_id, "expected a queued packet, seen an eviction");
-  packet = &model->packets[index];
-  if (packet->state != COMMITTED)
-    return fail(cycle, packet_id, "expected a committed packet, seen an eviction in flight");
-  if (packet->queue != queue || packet->cells != cells)
-    return fail(cycle, packet_id, "expected queue %d with %d cells, seen eviction from %d with %d",
-                packet->queue, packet->cells, queue, cells);
-
-  for (later = packet->next; later != NONE; later = model->packets[later].next)
-    if (model->packets[later].commit_cycle < cycle - COMMIT_WINDOW - DECISION_LAG) {
-      error |= fail(cycle, packet_id, "expected packet %d at the tail of queue %d,"
-                    " seen an earlier one (packet %d committed by %d, %d cycles ago)",
-                    model->packets[model->tail[queue]].id, queue, model->packets[later].id,
-                    model->packets[later].commit_cycle, cycle - model->packets[later].commit_cycle);
-      break;
+static void events_apply(int cycle) {
+  struct bucket *bucket = &model->buckets[(unsigned)cycle % BUCKETS];
+  int kept = 0;
+  int due = 0;
+  int k;
+  for (k = 0; k < bucket->count; k++)
+    if (bucket->items[k].cycle == cycle) {
+      struct event swap = bucket->items[due];
+      bucket->items[due++] = bucket->items[k];
+      bucket->items[k] = swap;
     }
-
-  deque_push(&model->departures, cycle, queue, cells);
-  if (model->claim[queue] > 0) eviction_claim(queue, cells);
-  else orphan_add(cycle, packet_id, queue, cells);
-  packet_remove(index);
-  return error;
+  if (due > 1) qsort(bucket->items, (size_t)due, sizeof *bucket->items, compare_events);
+  for (k = 0; k < due; k++) {
+    const struct event *event = &bucket->items[k];
+    switch (event->kind) {
+      case EVENT_COMMIT:
+        commit_apply(cycle, event->packet);
+        break;
+      case EVENT_FREE:
+        model->state.free_cells += event->value;
+        model->reading -= event->value;
+        break;
+      case EVENT_REPORT:
+        report_apply(cycle, event->packet);
+        break;
+    }
+  }
+  for (k = due; k < bucket->count; k++)
+    if (bucket->items[k].cycle > cycle) bucket->items[kept++] = bucket->items[k];
+  bucket->count = kept;
 }
 
-static int empty_event(int cycle, int queue, int offered) {
-  int head;
-  int port = queue / CLASSES;
-  model->cycle = cycle;
-  model->counts[SBM_COUNT_CHECKS]++;
-  if (queue < 0 || queue >= QUEUES) return fail(cycle, 0, "expected queue 0..63, seen %d", queue);
-  model->request[port] = NONE;
-  head = model->head[queue];
-  if (head == NONE) return 0;
-  if (model->packets[head].commit_cycle >= offered - COMMIT_WINDOW - START_WINDOW - DECISION_LAG) return 0;
+/* one decision cycle: starts, arrivals, then what enters S(cycle) */
+static void cycle_process(int cycle) {
+  int p;
+  settings_apply(cycle);
+  lag_apply(cycle);
+  for (p = 0; p < PORTS; p++) {
+    struct port_state *state = &model->ports[p];
+    if (state->beat_valid && state->beat_cycle - START_BEAT == cycle) {
+      if (!state->request_valid) fail(cycle, "port %d response without a request", p);
+      else start_apply(cycle, p, state);
+      state->beat_valid = 0;
+      state->request_valid = 0;
+    }
+  }
+  arrivals_decide(cycle);
+  events_apply(cycle);
+  snapshot_take(cycle);
+  model->last = cycle;
 
-  if (empty_excused(queue, model->record_count)) return 0;
-
-  /* the claim that holds the head back may belong to a verdict not yet shown */
-  model->empties = (struct orphan *)grow(model->empties, &model->empty_capacity, model->empty_count + 1,
-                        sizeof *model->empties);
-  model->empties[model->empty_count].cycle = cycle;
-  model->empties[model->empty_count].id = model->packets[head].id;
-  model->empties[model->empty_count].queue = queue;
-  model->empties[model->empty_count].cells = model->record_count;
-  model->empty_count++;
-  return 0;
+  /* every cell is free, counted in a queue or being read */
+  {
+    int total = model->state.free_cells + model->reading;
+    int q;
+    for (q = 0; q < QUEUES; q++) total += model->state.queue[q].len;
+    if (total != model->num_cells)
+      fail(cycle, "model: F %d, queued and read cells add up to %d of %d", model->state.free_cells, total,
+           model->num_cells);
+  }
 }
 
-int sbm_model_empty_offered(int cycle, int queue, int offered) {
-  int pending;
+/* evictions seen at the ports */
+
+static void eviction_match(const struct held_eviction *eviction) {
+  int cycle = eviction->cycle;
+  int index;
+  struct packet *packet = NULL;
+  if (!model->pushout) {
+    fail(cycle, "eviction on lane %d in the DT build", eviction->lane);
+    return;
+  }
+  if (eviction->queue >= 0 && eviction->queue < QUEUES)
+    for (index = model->head[eviction->queue]; index != NONE; index = model->packets[index].next)
+      if (model->packets[index].first_cell == eviction->first_cell) {
+        packet = &model->packets[index];
+        break;
+      }
+  if (!packet) {
+    check(0, cycle, "lane %d evicts queue %d cell %d (%d cells), which is no queued packet", eviction->lane,
+          eviction->queue, eviction->first_cell, eviction->cells);
+    return;
+  }
+  check(packet->state == NAMED || packet->state == BEYOND, cycle,
+        "lane %d evicts packet %d of queue %d (cell %d), which no claim %s", eviction->lane, packet->id,
+        eviction->queue, eviction->first_cell, packet->state == EVICTED ? "left to evict" : "takes");
+  if (packet->state != NAMED && packet->state != BEYOND) return;
+  check(packet->cells == eviction->cells, cycle, "lane %d evicts packet %d with %d cells, it has %d",
+        eviction->lane, packet->id, eviction->cells, packet->cells);
+  check(cycle > packet->claim_verdict, cycle, "packet %d evicted before or with its claim's verdict in cycle %d",
+        packet->id, packet->claim_verdict);
+  model->counts[SBM_COUNT_EVICTIONS]++;
+  if (packet->state == NAMED) {
+    model->counts[SBM_COUNT_NAMED_EVICTIONS]++;
+    list_remove(index);
+    packet_remove(index);
+  } else {
+    model->counts[SBM_COUNT_BEYOND_EVICTIONS]++;
+    packet->state = EVICTED;
+    event_add(cycle + REPORT_DELAY - 1, EVENT_REPORT, 0, index, 0);
+  }
+}
+
+static void evictions_match(int cycle) {
+  int kept = 0;
+  int k;
+  for (k = 0; k < model->eviction_count; k++) {
+    if (model->evictions[k].cycle <= cycle) eviction_match(&model->evictions[k]);
+    else model->evictions[kept++] = model->evictions[k];
+  }
+  model->eviction_count = kept;
+}
+
+/* API */
+
+void sbm_model_reset(void) {
+  int k;
+  if (!model) return;
+  memset(model->counts, 0, sizeof model->counts);
+  memset(&model->state, 0, sizeof model->state);
+  model->state.pushout = model->pushout;
+  model->state.free_cells = model->num_cells;
+  memset(model->alpha_now, 0, sizeof model->alpha_now);
+  model->reading = 0;
+  for (k = 0; k < QUEUES; k++) {
+    model->head[k] = NONE;
+    model->tail[k] = NONE;
+    model->pressed_cycle[k] = -1000;
+    model->started_cycle[k] = -1000;
+  }
+  for (k = 0; k < model->packet_capacity; k++) model->packets[k].state = 0;
+  model->packet_free = NONE;
+  for (k = model->packet_capacity - 1; k >= 0; k--) {
+    model->packets[k].chain = model->packet_free;
+    model->packet_free = k;
+  }
+  for (k = 0; k < model->hash_size; k++) model->hash[k] = NONE;
+  model->packet_count = 0;
+  model->arrival_count = 0;
+  for (k = 0; k < PIPES; k++) {
+    model->waiting_head[k] = 0;
+    model->waiting_count[k] = 0;
+  }
+  for (k = 0; k < PIPES; k++) {
+    model->last_descriptor[k] = NONE - 1000;
+    model->lane_cycle[k] = NONE - 1000;
+  }
+  for (k = 0; k < BUCKETS; k++) model->buckets[k].count = 0;
+  model->eviction_count = 0;
+  memset(model->ports, 0, sizeof model->ports);
+  model->setting_count = 0;
+  for (k = 0; k < HISTORY; k++) model->history[k].cycle = NONE - 1000;
+  model->last = NONE - 1000;
+}
+
+void sbm_model_init(int num_cells, int read_latency, int pushout) {
+  if (!model) {
+    model = (struct model *)calloc(1, sizeof *model);
+    if (!model) exit(2);
+    model->hash_size = 1024;
+    model->hash = (int *)malloc(sizeof(int) * (size_t)model->hash_size);
+    if (!model->hash) exit(2);
+  }
+  model->num_cells = num_cells;
+  model->read_latency = read_latency;
+  model->pushout = pushout ? 1 : 0;
+  model->errors_since_tick = 0;
+  model->error[0] = 0;
+  sbm_model_reset();
+}
+
+static void setting_add(int cycle, int cls, int value) {
+  model->settings = (struct setting *)grow(model->settings, &model->setting_capacity, model->setting_count + 1,
+                                           sizeof *model->settings);
+  model->settings[model->setting_count].cycle = cycle;
+  model->settings[model->setting_count].cls = cls;
+  model->settings[model->setting_count].value = value;
+  model->setting_count++;
+}
+
+void sbm_model_set_resv(int cycle, int cls, int cells) {
+  if (!model || cls < 0 || cls >= CLASSES) return;
+  setting_add(cycle, cls, cells);
+}
+
+void sbm_model_set_alpha(int cycle, int cls, int exponent) {
+  if (!model || cls < 0 || cls >= CLASSES) return;
+  setting_add(cycle, CLASSES + cls, exponent);
+}
+
+void sbm_model_descriptor(int cycle, int pipe, int id, int port, int cls, int length) {
+  int index;
+  struct packet *packet;
+  if (!model) return;
+  if (pipe < 0 || pipe >= PIPES || port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES) {
+    fail(cycle, "descriptor %d with pipe %d port %d class %d out of range", id, pipe, port, cls);
+    return;
+  }
+  if (packet_find(id) != NONE) {
+    fail(cycle, "descriptor id %d is still live", id);
+    return;
+  }
+  if (cycle + DECISION_DELAY <= model->last) {
+    fail(cycle, "descriptor %d reported after its decision cycle was processed", id);
+    return;
+  }
+  index = packet_add(id);
+  packet = &model->packets[index];
+  packet->pipe = pipe;
+  packet->queue = port * CLASSES + cls;
+  packet->length = length;
+  packet->cells = cells_of(length);
+  packet->descriptor_cycle = cycle;
+  packet->commit_cycle = NONE;
+
+  model->arrivals = (int *)grow(model->arrivals, &model->arrival_capacity, model->arrival_count + 1, sizeof(int));
+  model->arrivals[model->arrival_count++] = index;
+
+  if (model->waiting_head[pipe] > 0 && model->waiting_head[pipe] + model->waiting_count[pipe] >= model->waiting_capacity[pipe]) {
+    memmove(model->waiting[pipe], model->waiting[pipe] + model->waiting_head[pipe],
+            sizeof(int) * (size_t)model->waiting_count[pipe]);
+    model->waiting_head[pipe] = 0;
+  }
+  model->waiting[pipe] = (int *)grow(model->waiting[pipe], &model->waiting_capacity[pipe],
+                                     model->waiting_head[pipe] + model->waiting_count[pipe] + 1, sizeof(int));
+  check(model->last_descriptor[pipe] < cycle, cycle, "pipe %d has two descriptors in one cycle", pipe);
+  model->last_descriptor[pipe] = cycle;
+  model->waiting[pipe][model->waiting_head[pipe] + model->waiting_count[pipe]++] = id;
+}
+
+void sbm_model_verdict(int cycle, int pipe, int id, int code, int victim_port, int victim_class) {
+  int expected;
+  int index;
+  struct packet *packet;
+  if (!model) return;
+  if (pipe < 0 || pipe >= PIPES || model->waiting_count[pipe] == 0) {
+    fail(cycle, "verdict for packet %d on pipe %d without a descriptor", id, pipe);
+    return;
+  }
+  expected = model->waiting[pipe][model->waiting_head[pipe]];
+  model->waiting_head[pipe]++;
+  model->waiting_count[pipe]--;
+  index = packet_find(expected);
+  if (expected != id) {
+    fail(cycle, "verdict on pipe %d names packet %d, the next descriptor is %d", pipe, id, expected);
+    return;
+  }
+  if (index == NONE) return;
+  packet = &model->packets[index];
+  check(cycle == packet->descriptor_cycle + VERDICT_LATENCY, cycle,
+        "verdict of packet %d (descriptor cycle %d) is not in cycle %d", id, packet->descriptor_cycle,
+        packet->descriptor_cycle + VERDICT_LATENCY);
+  packet->verdict_seen = 1;
+  packet->verdict_cycle = cycle;
+  packet->code = code;
+  packet->victim_port = victim_port;
+  packet->victim_class = victim_class;
+}
+
+void sbm_model_address(int cycle, int id, int cell, int last) {
+  int index;
+  struct packet *packet;
+  if (!model) return;
+  index = packet_find(id);
+  if (index == NONE) {
+    fail(cycle, "address %d for unknown packet %d", cell, id);
+    return;
+  }
+  packet = &model->packets[index];
+  check(cycle >= packet->descriptor_cycle + VERDICT_LATENCY, cycle,
+        "packet %d receives an address before its verdict cycle %d", id,
+        packet->descriptor_cycle + VERDICT_LATENCY);
+  check(!packet->verdict_seen || packet->code == ADMIT || packet->code == ADMIT_PUSHOUT, cycle,
+        "packet %d with verdict %s receives an address", id, code_names[packet->code & 7]);
+  check(packet->commit_cycle == NONE, cycle, "packet %d receives an address after its last", id);
+  if (packet->addresses == 0) packet->first_cell = cell;
+  packet->addresses++;
+  check(packet->addresses <= packet->cells, cycle, "packet %d receives %d addresses for %d cells", id,
+        packet->addresses, packet->cells);
+  if (!last) return;
+  check(packet->addresses == packet->cells, cycle, "packet %d ends after %d of %d addresses", id,
+        packet->addresses, packet->cells);
+  packet->commit_cycle = cycle;
+  event_add(cycle + COMMIT_DELAY - 1, EVENT_COMMIT, packet->pipe, index, 0);
+}
+
+void sbm_model_request(int cycle, int port, int cls) {
+  struct port_state *state;
+  if (!model) return;
+  if (port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES) {
+    fail(cycle, "request on port %d class %d out of range", port, cls);
+    return;
+  }
+  state = &model->ports[port];
+  check(!state->request_valid, cycle, "port %d takes a request while one is open", port);
+  check(state->beats == 0, cycle,
+        "port %d takes a request while its response has %d beats left", port, state->beats);
+  state->request_valid = 1;
+  state->request_cycle = cycle;
+  state->request_class = cls;
+}
+
+void sbm_model_first_beat(int cycle, int port, int id) {
+  struct port_state *state;
+  if (!model) return;
+  if (port < 0 || port >= PORTS) {
+    fail(cycle, "first beat on port %d out of range", port);
+    return;
+  }
+  state = &model->ports[port];
+  if (!state->request_valid || state->beat_valid) {
+    fail(cycle, "port %d first beat without an open request", port);
+    return;
+  }
+  state->beat_valid = 1;
+  state->beat_cycle = cycle;
+  state->beat_id = id;
+  state->response = id;
+  state->beats = 0;
+  if (id != NONE) {
+    int index = packet_find(id);
+    state->beats = index == NONE ? 0 : model->packets[index].cells;
+  }
+}
+
+void sbm_model_beat(int cycle, int port, int id) {
+  struct port_state *state;
+  if (!model) return;
+  if (port < 0 || port >= PORTS) {
+    fail(cycle, "beat on port %d out of range", port);
+    return;
+  }
+  state = &model->ports[port];
+  check(id != NONE && id == state->response && state->beats > 0, cycle,
+        "port %d beat of packet %d, the response is %d with %d beats left", port, id, state->response, state->beats);
+  if (state->beats > 0) state->beats--;
+  event_add(cycle + model->read_latency + FREE_DELAY - 1, EVENT_FREE, 0, NONE, 1);
+  if (state->beats == 0 && id != NONE) {
+    int index = packet_find(id);
+    if (index != NONE && model->packets[index].state == STARTED) packet_remove(index);
+    else if (index != NONE) model->packets[index].delivered = 1;
+  }
+}
+
+void sbm_model_evict(int cycle, int lane, int queue, int first_cell, int cells) {
+  struct held_eviction *eviction;
+  if (!model) return;
+  if (lane < 0 || lane >= PIPES) {
+    fail(cycle, "eviction on lane %d", lane);
+    return;
+  }
+  check(model->lane_cycle[lane] != cycle, cycle, "lane %d carries two evictions in one cycle", lane);
+  model->lane_cycle[lane] = cycle;
+  model->evictions = (struct held_eviction *)grow(model->evictions, &model->eviction_capacity,
+                                                  model->eviction_count + 1, sizeof *model->evictions);
+  eviction = &model->evictions[model->eviction_count++];
+  eviction->cycle = cycle;
+  eviction->lane = lane;
+  eviction->queue = queue;
+  eviction->first_cell = first_cell;
+  eviction->cells = cells;
+}
+
+int sbm_model_tick(int cycle) {
+  int target = cycle - DECISION_DELAY;
+  int p;
   if (!model) return 1;
-  pending = take_pending(cycle);
-  return empty_event(cycle, queue, min_int(offered, cycle)) | pending;
+  if (model->last < target - BUCKETS / 2) model->last = target - 1;
+  while (model->last < target) cycle_process(model->last + 1);
+  evictions_match(cycle);
+
+  for (p = 0; p < PORTS; p++) {
+    struct port_state *state = &model->ports[p];
+    if (state->request_valid && !state->beat_valid && cycle - START_BEAT > state->request_cycle + START_WINDOW) {
+      check(0, cycle, "port %d request of cycle %d has no first beat by cycle %d", p, state->request_cycle,
+            state->request_cycle + START_WINDOW + START_BEAT);
+      state->request_valid = 0;
+    }
+  }
+  {
+    int errors = model->errors_since_tick;
+    model->errors_since_tick = 0;
+    return errors != 0;
+  }
 }
 
-int sbm_model_empty(int cycle, int queue) { return sbm_model_empty_offered(cycle, queue, cycle); }
-
-static int free_event(int cycle, int cells) {
-  model->cycle = cycle;
-  model->counts[SBM_COUNT_CHECKS]++;
-  if (cells <= 0 || cells > model->reading)
-    return fail(cycle, 0, "expected a free of at most %d cells being read, seen %d", model->reading,
-                cells);
-  model->reading -= cells;
-  model->admitted -= cells;
-  model->free_cells += cells;
-  deque_push(&model->frees, cycle, NONE, cells);
-  return 0;
-}
-
-int sbm_model_free(int cycle, int cells) {
-  int pending;
+int sbm_model_finish(int cycle) {
+  int missing = 0;
+  int shown = 0;
+  char text[512];
+  int length = 0;
+  int k;
   if (!model) return 1;
-  pending = take_pending(cycle);
-  return free_event(cycle, cells) | pending;
+  evictions_match(cycle);
+  text[0] = 0;
+  for (k = 0; k < model->packet_capacity; k++) {
+    const struct packet *packet = &model->packets[k];
+    if (packet->state != NAMED && packet->state != BEYOND) continue;
+    missing++;
+    if (shown++ < 8 && length < (int)sizeof text - 64)
+      length += snprintf(text + length, sizeof text - (size_t)length, " %d (queue %d cell %d)", packet->id,
+                         packet->queue, packet->first_cell);
+  }
+  model->counts[SBM_COUNT_PENDING_EVICTIONS] = missing;
+  if (missing) fail(cycle, "%d expected evictions never seen:%s", missing, text);
+  {
+    int errors = model->errors_since_tick;
+    model->errors_since_tick = 0;
+    return errors != 0;
+  }
 }
 
-/* statistics */
-
-int sbm_model_queue_len(int queue) {
-  if (!model || queue < 0 || queue >= QUEUES) return 0;
-  return queue_len(queue);
-}
-
-int sbm_model_claim(int queue) {
-  if (!model || queue < 0 || queue >= QUEUES) return 0;
-  return model->claim[queue];
+const char *sbm_model_error(void) {
+  if (!model) return decide_error;
+  return model->error;
 }
 
 int sbm_model_count(int which) {
   int sum = 0;
-  int q;
-  if (!model) return 0;
-  switch (which) {
-    case SBM_COUNT_FREE_CELLS:
-      return model->free_cells;
-    case SBM_COUNT_EXACT_ADMITTED_CELLS:
-      return model->admitted;
-    case SBM_COUNT_CLAIMS:
-      for (q = 0; q < QUEUES; q++) sum += model->claim[q];
-      return sum;
-    default:
-      if (which < 0 || which >= 16) return 0;
-      return model->counts[which];
+  int k;
+  if (!model || which < 0 || which >= COUNTS) return 0;
+  if (which == SBM_COUNT_FREE_CELLS) return model->state.free_cells;
+  if (which == SBM_COUNT_PENDING_EVICTIONS) {
+    for (k = 0; k < model->packet_capacity; k++)
+      if (model->packets[k].state == NAMED || model->packets[k].state == BEYOND) sum++;
+    return sum;
   }
+  return model->counts[which];
 }
 
-const char *sbm_model_error(void) { return model ? model->error : "model not initialized"; }
+int sbm_model_queue_len(int queue) {
+  if (!model || queue < 0 || queue >= QUEUES) return 0;
+  return model->state.queue[queue].len;
+}
+
+int sbm_model_queue_elig(int queue) {
+  if (!model || queue < 0 || queue >= QUEUES) return 0;
+  return model->state.queue[queue].elig;
+}
+
+int sbm_model_queue_beyond(int queue) {
+  if (!model || queue < 0 || queue >= QUEUES) return 0;
+  return model->state.queue[queue].beyond;
+}
+
+int sbm_model_queue_window(int queue) {
+  if (!model || queue < 0 || queue >= QUEUES) return 0;
+  return model->state.queue[queue].window_count;
+}
+
+int sbm_model_port_len(int port) {
+  int sum = 0;
+  int c;
+  if (!model || port < 0 || port >= PORTS) return 0;
+  for (c = 0; c < CLASSES; c++) sum += model->state.queue[port * CLASSES + c].len;
+  return sum;
+}
+
+int sbm_model_free(void) { return model ? model->state.free_cells : 0; }
+
+int sbm_model_cycle(void) { return model && model->last >= 0 ? model->last : NONE; }
+
+int sbm_model_history(int which, int index, int cycle) {
+  const struct snapshot *snapshot;
+  int sum = 0;
+  int c;
+  if (!model) return NONE;
+  snapshot = snapshot_at(cycle);
+  if (!snapshot) return NONE;
+  switch (which) {
+    case SBM_HISTORY_FREE:
+      return snapshot->free_cells;
+    case SBM_HISTORY_QUEUE_LEN:
+      return index >= 0 && index < QUEUES ? snapshot->len[index] : NONE;
+    case SBM_HISTORY_PORT_LEN:
+      if (index < 0 || index >= PORTS) return NONE;
+      for (c = 0; c < CLASSES; c++) sum += snapshot->len[index * CLASSES + c];
+      return sum;
+  }
+  return NONE;
+}

@@ -1,6 +1,7 @@
 #include "sbm_model.h"
 
 #include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #define ADMIT 0
@@ -9,10 +10,11 @@
 #define DROP_THRESHOLD 3
 #define DROP_MALFORMED 4
 
+#define READ_LATENCY 4
+#define MAX_IDS 4096
+
 static int passed;
 static int failed;
-static int now;
-static int next_id;
 
 static void expect(int condition, const char *name) {
   if (condition) {
@@ -20,7 +22,7 @@ static void expect(int condition, const char *name) {
     return;
   }
   failed++;
-  printf("FAIL %s (last model message: %s)\n", name, sbm_model_error());
+  printf("FAIL %s (model: %s)\n", name, sbm_model_error());
 }
 
 static void expect_value(int seen, int wanted, const char *name) {
@@ -29,938 +31,1272 @@ static void expect_value(int seen, int wanted, const char *name) {
     return;
   }
   failed++;
-  printf("FAIL %s: %d, expected %d\n", name, seen, wanted);
+  printf("FAIL %s: %d, expected %d (model: %s)\n", name, seen, wanted, sbm_model_error());
 }
 
-static void tick(int cycles) {
-  while (cycles-- > 0) sbm_model_tick(++now);
+/* directed harness, the calls of cycle now go before its tick */
+
+static int now;
+static int next_id;
+static int next_cell;
+static int errors;
+static int first_cell_of[MAX_IDS];
+static int cells_of_id[MAX_IDS];
+static int queue_of[MAX_IDS];
+
+static void tick_to(int cycle) {
+  while (now < cycle) errors += sbm_model_tick(now++);
 }
 
-/* every staleness window has passed */
-/* past every staleness window of the specification */
-static void settle(void) { tick(2048 + 256 + 64); }
-
-/* requests are tracked from here on, and none is pending */
-static void track_requests(void) {
-  int ok = sbm_model_request(now, 7, 7) == 0 && sbm_model_empty(now, 63) == 0;
-  expect(ok, "request tracking");
-}
-
-static void start_untracked(int num_cells, int pushout) {
-  sbm_model_init(num_cells, 4, pushout);
-  sbm_model_reset();
-  now = 100;
+static void begin(int num_cells, int pushout) {
+  sbm_model_init(num_cells, READ_LATENCY, pushout);
+  now = 10;
   next_id = 1;
-  tick(1);
+  next_cell = 0;
+  errors = 0;
+  tick_to(12);
 }
 
-static void start(int num_cells, int pushout) {
-  start_untracked(num_cells, pushout);
-  track_requests();
-}
-
-static int verdict(int pipe, int port, int cls, int length, int code, int victim_port,
-                   int victim_class) {
-  return sbm_model_verdict(now, pipe, next_id++, port, cls, length, code, victim_port,
-                           victim_class);
-}
-
-/* an admitted and committed packet of the given cells */
-static int put(int port, int cls, int cells) {
-  int id = next_id;
-  int ok = verdict(0, port, cls, cells * 128, ADMIT, 0, 0) == 0;
-  ok = ok && sbm_model_commit(now, id) == 0;
-  expect(ok, "setup admit and commit");
-  tick(1);
+static int descriptor(int pipe, int port, int cls, int cells) {
+  int id = next_id++;
+  sbm_model_descriptor(now, pipe, id, port, cls, cells * 128);
+  cells_of_id[id] = cells;
+  queue_of[id] = port * 8 + cls;
   return id;
 }
 
-static int invariant_holds(int num_cells) {
-  return sbm_model_count(SBM_COUNT_FREE_CELLS) + sbm_model_count(SBM_COUNT_EXACT_ADMITTED_CELLS) -
-             sbm_model_count(SBM_COUNT_CLAIMS) ==
-         num_cells;
+static void verdict(int pipe, int id, int code, int victim_port, int victim_class) {
+  sbm_model_verdict(now, pipe, id, code, victim_port, victim_class);
 }
 
-static void test_plain_admit(void) {
-  start(256, 1);
-  expect(verdict(0, 0, 0, 1000, ADMIT, 0, 0) == 0, "plain admit accepted");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 248, "free count after admit");
-  expect_value(sbm_model_queue_len(0), 8, "queue length after admit");
-  expect(verdict(1, 0, 0, 1000, DROP_POLICY, 0, 0) != 0, "policy drop on a free buffer rejected");
-  expect(verdict(2, 0, 0, 1000, ADMIT_PUSHOUT, 1, 0) != 0, "push-out on a free buffer rejected");
-  expect(verdict(3, 0, 0, 1000, ADMIT, 2, 0) != 0, "victim fields with admit rejected");
-  expect(invariant_holds(256), "invariant after admits");
-}
-
-/* ports 2, 1 and 3 hold 144, 72 and 40 cells, the buffer is full */
-static int fill_three_ports(void) {
-  int tail;
-  put(2, 0, 72);
-  tail = put(2, 0, 72);
-  put(1, 0, 72);
-  put(3, 0, 40);
-  settle();
-  return tail;
-}
-
-static void test_longest_port(void) {
-  int tail;
-  start(256, 1);
-  tail = fill_three_ports();
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 0, "buffer full");
-  expect(verdict(0, 0, 3, 1280, ADMIT, 0, 0) != 0, "over-admission rejected");
-
-  start(256, 1);
-  fill_three_ports();
-  expect(verdict(0, 0, 3, 1280, DROP_POLICY, 0, 0) != 0, "drop with offers rejected");
-
-  start(256, 1);
-  fill_three_ports();
-  expect(verdict(0, 0, 3, 1280, ADMIT_PUSHOUT, 1, 0) != 0, "shorter victim port rejected");
-
-  start(256, 1);
-  tail = fill_three_ports();
-  expect(verdict(0, 0, 3, 1280, ADMIT_PUSHOUT, 2, 0) == 0, "push-out from the longest port");
-  expect_value(sbm_model_claim(16), 10, "claim on queue 16");
-  expect_value(sbm_model_queue_len(16), 134, "victim length falls by the take");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 0, "free count falls by vis 0");
-  expect(invariant_holds(256), "invariant after claim");
-
-  tick(3);
-  expect(sbm_model_evict(now, tail, 16, 72) == 0, "eviction of the tail packet");
-  expect_value(sbm_model_claim(16), 0, "claim covered");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 62, "surplus returns to free");
-  expect_value(sbm_model_queue_len(16), 72, "surplus leaves the victim");
-  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 0, "no inversion");
-  expect(invariant_holds(256), "invariant after eviction");
-
-  start(256, 1);
-  fill_three_ports();
-  expect(verdict(0, 0, 3, 1280, ADMIT_PUSHOUT, 2, 0) == 0, "push-out before head eviction");
-  tick(3);
-  expect(sbm_model_evict(now, 1, 16, 72) != 0, "eviction of the head packet rejected");
-}
-
-static void test_tie(void) {
-  int port;
-  start(256, 1);
-  for (port = 1; port <= 4; port++) put(port, 0, 64);
-  settle();
-  expect(verdict(0, 5, 0, 1024, ADMIT_PUSHOUT, 2, 0) != 0, "tie to a higher index rejected");
-
-  start(256, 1);
-  for (port = 1; port <= 4; port++) put(port, 0, 64);
-  settle();
-  expect(verdict(0, 5, 0, 1024, ADMIT_PUSHOUT, 1, 0) == 0, "tie goes to the lower index");
-  expect_value(sbm_model_claim(8), 8, "claim on port 1");
-  expect_value(sbm_model_count(SBM_COUNT_PORT_DEVIATIONS), 0, "no port deviation");
-}
-
-/* port 0 holds 100 cells of class 0, port 1 holds 110, port 2 holds 46 */
-static void fill_own_port(void) {
-  put(0, 0, 72);
-  put(0, 0, 28);
-  put(1, 0, 72);
-  put(1, 0, 38);
-  put(2, 0, 46);
-  settle();
-}
-
-static void test_own_port(void) {
-  start(256, 1);
-  fill_own_port();
-  expect(verdict(0, 0, 3, 2560, ADMIT_PUSHOUT, 1, 0) != 0,
-         "victim port without the arrival's cells rejected");
-
-  start(256, 1);
-  fill_own_port();
-  expect(verdict(0, 0, 3, 2560, ADMIT_PUSHOUT, 0, 0) == 0, "arrival counted on its own port");
-  expect_value(sbm_model_claim(0), 20, "claim on the own port, class 0");
-
-  start(256, 1);
-  fill_own_port();
-  expect(verdict(0, 0, 0, 2560, DROP_POLICY, 0, 0) == 0, "own-port rule drop");
-  expect_value(sbm_model_count(SBM_COUNT_VERDICT_DEVIATIONS), 0, "drop is the exact decision");
-
-  start(256, 1);
-  fill_own_port();
-  expect(verdict(0, 0, 0, 2560, ADMIT_PUSHOUT, 0, 0) != 0, "own-port class violation rejected");
-
-  start(256, 1);
-  fill_own_port();
-  expect(verdict(0, 0, 2, 2560, ADMIT_PUSHOUT, 0, 2) != 0, "own-port equal class rejected");
-}
-
-/* port 2 holds 4 cells of class 0 and 144 of class 1 */
-static int fill_two_classes(int *small) {
-  int tail;
-  *small = put(2, 0, 4);
-  put(2, 1, 72);
-  tail = put(2, 1, 72);
-  put(1, 0, 72);
-  put(3, 0, 36);
-  settle();
-  return tail;
-}
-
-static void test_class_order(void) {
-  int small;
-  int tail;
-  start(256, 1);
-  fill_two_classes(&small);
-  expect(verdict(0, 0, 7, 1280, ADMIT_PUSHOUT, 2, 1) != 0, "class above an offering class rejected");
-
-  start(256, 1);
-  tail = fill_two_classes(&small);
-  expect(verdict(0, 0, 7, 1280, ADMIT_PUSHOUT, 2, 0) == 0, "classes drained from 0 upward");
-  expect_value(sbm_model_claim(16), 4, "class 0 gives all it has");
-  expect_value(sbm_model_claim(17), 6, "class 1 gives the rest");
-  tick(2);
-  expect(sbm_model_evict(now, small, 16, 4) == 0, "class 0 eviction");
-  expect(sbm_model_evict(now, tail, 17, 72) == 0, "class 1 eviction");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 66, "surplus of the class 1 eviction");
-  expect_value(sbm_model_count(SBM_COUNT_CLAIMS), 0, "claims covered");
-  expect(invariant_holds(256), "invariant after two evictions");
-}
-
-static void test_two_class_take(void) {
-  start(256, 1);
-  put(2, 0, 40);
-  put(2, 1, 72);
-  put(2, 1, 72);
-  put(1, 0, 72);
-  settle();
-  expect(verdict(0, 0, 5, 9216, ADMIT_PUSHOUT, 2, 0) == 0, "9216-byte arrival pushes out");
-  expect_value(sbm_model_claim(16), 40, "first class take");
-  expect_value(sbm_model_claim(17), 32, "second class take");
-  expect_value(sbm_model_queue_len(5), 72, "arrival length");
-  expect(invariant_holds(256), "invariant after two-class take");
-}
-
-/* 100 cells free */
-static void fill_hundred_free(void) {
-  put(1, 0, 72);
-  put(1, 0, 72);
-  put(2, 0, 12);
-  settle();
-}
-
-static void test_same_cycle(void) {
-  start(256, 1);
-  fill_hundred_free();
-  expect(verdict(0, 3, 0, 3840, ADMIT, 0, 0) == 0, "pipe 0 admit");
-  expect(verdict(1, 3, 0, 3840, ADMIT, 0, 0) == 0, "pipe 1 admit");
-  expect(verdict(2, 3, 0, 3840, ADMIT, 0, 0) == 0, "pipe 2 admit");
-  expect(verdict(3, 3, 0, 3840, ADMIT, 0, 0) != 0, "pipe 3 admit rejected after three");
-
-  start(256, 1);
-  fill_hundred_free();
-  verdict(0, 3, 0, 3840, ADMIT, 0, 0);
-  verdict(1, 3, 0, 3840, ADMIT, 0, 0);
-  verdict(2, 3, 0, 3840, ADMIT, 0, 0);
-  expect(verdict(3, 3, 0, 3840, ADMIT_PUSHOUT, 1, 0) == 0, "pipe 3 sees pipes 0 to 2");
-  expect_value(sbm_model_claim(8), 20, "pipe 3 deficit");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 0, "free count after four arrivals");
-}
-
-/* reservation 64 for class 0, seven other class 0 queues at 64, F = 64 */
-static void fill_reservation(void) {
-  int port;
+static void deliver(int id) {
   int k;
-  sbm_model_set_resv(0, 64);
-  for (port = 1; port < 8; port++) put(port, 0, 64);
-  for (k = 0; k < 7; k++) put(1, 1, 72);
-  put(1, 1, 8);
-  settle();
+  first_cell_of[id] = next_cell;
+  for (k = 0; k < cells_of_id[id]; k++) sbm_model_address(now, id, next_cell++, k == cells_of_id[id] - 1);
 }
 
-static void test_reservation_clamp(void) {
+/* admitted and committed in cycle now + 4, visible to decisions from now + 6 */
+static void load(int count, const int *ports, const int *classes, const int *cells, int *ids) {
   int k;
-  start(1024, 1);
-  fill_reservation();
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 64, "free count 64");
-  expect(verdict(0, 0, 0, 9216, ADMIT, 0, 0) != 0, "72 cells not admitted into 64 reserved");
-
-  start(1024, 1);
-  fill_reservation();
-  expect(verdict(0, 0, 0, 9216, ADMIT_PUSHOUT, 1, 0) != 0, "reserved class 0 offers nothing");
-
-  start(1024, 1);
-  fill_reservation();
-  expect(verdict(0, 0, 0, 9216, ADMIT_PUSHOUT, 1, 1) == 0, "deficit 8 from class 1");
-  expect_value(sbm_model_claim(9), 8, "claim of the deficit");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 0, "free count falls by vis");
-
-  start(1024, 1);
-  fill_reservation();
-  expect(verdict(0, 0, 0, 8192, ADMIT, 0, 0) == 0, "64 cells admitted");
-
-  start(1024, 1);
-  sbm_model_set_resv(0, 64);
-  for (k = 0; k < 6; k++) put(1, 1, 72);
-  put(1, 1, 42);
-  settle();
-  expect(verdict(0, 0, 1, 9216, ADMIT, 0, 0) != 0, "held-back reservations hide free cells");
-
-  start(1024, 1);
-  sbm_model_set_resv(0, 64);
-  for (k = 0; k < 6; k++) put(1, 1, 72);
-  put(1, 1, 42);
-  settle();
-  expect(verdict(0, 0, 1, 38 * 128, ADMIT, 0, 0) == 0, "visible free cells admitted");
+  for (k = 0; k < count; k += 4) {
+    int pipe;
+    int group[4];
+    for (pipe = 0; pipe < 4 && k + pipe < count; pipe++)
+      group[pipe] = descriptor(pipe, ports[k + pipe], classes[k + pipe], cells[k + pipe]);
+    tick_to(now + 4);
+    for (pipe = 0; pipe < 4 && k + pipe < count; pipe++) {
+      verdict(pipe, group[pipe], ADMIT, 0, 0);
+      deliver(group[pipe]);
+      if (ids) ids[k + pipe] = group[pipe];
+    }
+    tick_to(now + 1);
+  }
+  tick_to(now + 3);
 }
 
-/* class 0 reserves 8, queue 16 holds 100 cells, vis is 2 */
-static void fill_overshoot(void) {
-  sbm_model_set_resv(0, 8);
-  put(2, 0, 72);
-  put(2, 0, 28);
-  put(1, 1, 72);
-  put(1, 1, 26);
-  settle();
-}
-
-static void test_overshoot(void) {
-  start(256, 1);
-  fill_overshoot();
-  expect(verdict(0, 0, 1, 22 * 128, ADMIT_PUSHOUT, 2, 0) == 0, "offer 21 covers deficit 20");
-  expect_value(sbm_model_claim(16), 20, "claim within the overshoot offer");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 56, "free count falls by vis 2");
-
-  start(256, 1);
-  fill_overshoot();
-  expect(verdict(0, 0, 1, 24 * 128, DROP_POLICY, 0, 0) == 0, "deficit 22 above offer 21 drops");
-
-  start(256, 1);
-  fill_overshoot();
-  expect(verdict(0, 0, 1, 24 * 128, ADMIT_PUSHOUT, 2, 0) != 0, "push-out past the overshoot rejected");
-}
-
-static void test_surplus(void) {
-  int tail;
-  start(256, 1);
-  tail = fill_three_ports();
-  expect(verdict(0, 0, 3, 100, ADMIT_PUSHOUT, 2, 0) == 0, "one-cell claim");
-  tick(5);
-  expect(sbm_model_evict(now, tail, 16, 72) == 0, "72-cell eviction for one cell");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 71, "surplus 71");
-  expect_value(sbm_model_queue_len(16), 72, "queue keeps one packet");
-  expect(invariant_holds(256), "invariant after surplus");
-  tick(5);
-  expect(sbm_model_evict(now, 1, 16, 72) == 0, "eviction may come before its verdict");
-  tick(10);
-  expect(sbm_model_empty(now, 63) != 0, "eviction without claim rejected");
-}
-
-/* queue 16 holds one packet of 30 cells, queue 17 two of 72 */
-static int fill_one_packet(int *tail) {
-  int single = put(2, 0, 30);
-  put(2, 1, 72);
-  *tail = put(2, 1, 72);
-  put(1, 0, 72);
-  put(3, 0, 10);
-  settle();
-  return single;
-}
-
-static void test_start_before_claim(void) {
-  int single;
-  int tail;
-  start(256, 1);
-  single = fill_one_packet(&tail);
-  expect(sbm_model_request(now, 2, 0) == 0, "dequeue request");
-  tick(1);
-  expect(verdict(0, 0, 7, 1280, ADMIT_PUSHOUT, 2, 1) == 0, "start wins, claim moves to class 1");
-  expect_value(sbm_model_count(SBM_COUNT_VERDICT_DEVIATIONS), 0, "code is the exact decision");
-  tick(2);
-  expect(sbm_model_start(now, single) == 0, "start of the one-packet queue");
-  expect_value(sbm_model_claim(16), 0, "no claim on the started queue");
-  expect_value(sbm_model_claim(17), 10, "claim on class 1");
-  expect_value(sbm_model_queue_len(16), 0, "started queue empty");
-  expect(sbm_model_evict(now, tail, 17, 72) == 0, "class 1 eviction");
-  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 1, "class 1 is an inversion at the verdict");
-
-  start(256, 1);
-  fill_one_packet(&tail);
-  expect(verdict(0, 0, 7, 1280, ADMIT_PUSHOUT, 2, 1) != 0, "class 1 without a pending start rejected");
-}
-
-/* a full buffer of 256 cells whose last 20 or 37 cells are freed just now */
-static void free_recently(int port, int cells) {
-  int id = put(port, 0, cells);
-  settle();
-  expect(sbm_model_request(now, port, 0) == 0 && sbm_model_start(now, id) == 0, "recent start");
-  tick(4);
-  expect(sbm_model_free(now, cells) == 0, "recent free");
-  tick(1);
-}
-
-/* the block's deficit may be larger than the model's, and its rest is evicted late */
-static void test_late_split(void) {
-  int older;
-  int newer;
-  int small;
-  start(256, 1);
-  small = put(1, 0, 10);
-  older = put(1, 1, 18);
-  newer = put(1, 1, 64);
-  put(2, 0, 72);
-  put(3, 0, 72);
-  free_recently(4, 20);
-  expect(verdict(0, 1, 6, 9216, ADMIT_PUSHOUT, 1, 0) == 0, "push-out over classes 0 and 1");
-  tick(5);
-  expect(sbm_model_evict(now, small, 8, 10) == 0, "class 0 eviction");
-  expect(sbm_model_evict(now, newer, 9, 64) == 0, "class 1 tail eviction");
-  tick(600);
-  expect(sbm_model_evict(now, older, 9, 18) == 0, "rest of the split evicted late");
-  settle();
-  newer = put(1, 1, 5);
-  settle();
-  expect(sbm_model_evict(now, newer, 9, 5) == 0, "eviction taken as an orphan");
-  tick(10);
-  expect(sbm_model_empty(now, 63) != 0, "eviction after the split is served rejected");
-}
-
-/* the named class holds at least one cell of the claim */
-static void test_named_class_stays(void) {
-  int small;
-  int large;
-  start(256, 1);
-  small = put(1, 0, 3);
-  large = put(1, 7, 72);
-  put(2, 0, 72);
-  put(3, 0, 72);
-  free_recently(4, 37);
-  expect(verdict(0, 0, 0, 384, ADMIT_PUSHOUT, 1, 0) == 0, "small push-out naming class 0");
-  tick(2);
-  expect(sbm_model_evict(now, large, 15, 72) == 0, "class 7 eviction drawn from the uncertainty");
-  tick(10);
-  expect(sbm_model_claim(8) >= 1, "named class keeps its claim");
-  expect(sbm_model_evict(now, small, 8, 3) == 0, "class 0 eviction");
-}
-
-static void test_threshold(void) {
-  int k;
-  start(1024, 0);
-  sbm_model_set_alpha(0, -4);
-  settle();
-  expect(verdict(0, 0, 0, 8192, DROP_THRESHOLD, 0, 0) != 0, "fitting arrival drop rejected");
-
-  start(1024, 0);
-  sbm_model_set_alpha(0, -4);
-  settle();
-  put(0, 0, 64);
-  expect(verdict(0, 0, 0, 128, ADMIT, 0, 0) != 0, "65 cells above 960 >> 4 rejected");
-
-  start(1024, 0);
-  sbm_model_set_alpha(0, -4);
-  settle();
-  put(0, 0, 64);
-  expect(verdict(0, 0, 0, 128, DROP_THRESHOLD, 0, 0) == 0, "alpha 2^-4 drops");
-  expect(verdict(0, 1, 0, 7680, ADMIT, 0, 0) == 0, "another queue still fits 960 >> 4");
-  expect(verdict(0, 1, 0, 128, ADMIT_PUSHOUT, 0, 0) != 0, "push-out code in the drop-tail build");
-
-  start(1024, 0);
-  sbm_model_set_alpha(1, 4);
-  settle();
-  for (k = 0; k < 13; k++) put(1, 1, 72);
-  settle();
-  expect(verdict(0, 1, 1, 9216, DROP_THRESHOLD, 0, 0) != 0, "alpha 2^4 admits 1008 of 88 free");
-
-  start(1024, 0);
-  sbm_model_set_alpha(1, 4);
-  settle();
-  for (k = 0; k < 13; k++) put(1, 1, 72);
-  settle();
-  expect(verdict(0, 1, 1, 9216, ADMIT, 0, 0) == 0, "alpha 2^4 admit");
-  expect(verdict(0, 1, 1, 9216, DROP_THRESHOLD, 0, 0) == 0, "full buffer drops");
-  expect(verdict(0, 1, 1, 9216, ADMIT, 0, 0) != 0, "full buffer admit rejected");
-  expect(sbm_model_evict(now, 1, 9, 72) != 0, "eviction in the drop-tail build rejected");
-}
-
-static void test_malformed(void) {
-  start(256, 1);
-  expect(verdict(0, 0, 0, 0, ADMIT, 0, 0) != 0, "length 0 admitted rejected");
-  expect(verdict(0, 0, 0, 9217, DROP_POLICY, 0, 0) != 0, "length 9217 policy drop rejected");
-  expect(verdict(0, 0, 0, 9216, DROP_MALFORMED, 0, 0) != 0, "length 9216 malformed rejected");
-  expect(verdict(0, 0, 0, 1, DROP_MALFORMED, 0, 0) != 0, "length 1 malformed rejected");
-  expect(verdict(0, 0, 0, 0, DROP_MALFORMED, 0, 0) == 0, "length 0 malformed");
-  expect(verdict(0, 0, 0, 16383, DROP_MALFORMED, 0, 0) == 0, "length 16383 malformed");
-  expect(verdict(0, 0, 0, 9216, ADMIT, 0, 0) == 0, "length 9216 admitted");
-  expect_value(sbm_model_queue_len(0), 72, "9216 bytes take 72 cells");
-  expect(verdict(0, 0, 0, 100, 5, 0, 0) != 0, "unknown code rejected");
-}
-
-/* port 2 holds 72 cells of class 0 and a 40-cell class 1 packet committed just now */
-static int fill_recent_commit(void) {
+static int load_one(int port, int cls, int cells) {
   int id;
-  start(256, 1);
-  put(2, 0, 72);
-  put(1, 0, 72);
-  put(3, 0, 72);
-  settle();
-  id = next_id;
-  expect(verdict(0, 2, 1, 40 * 128, ADMIT, 0, 0) == 0, "admit of the last 40 cells");
-  tick(20);
-  expect(sbm_model_commit(now, id) == 0, "commit");
-  tick(1);
+  load(1, &port, &cls, &cells, &id);
   return id;
 }
 
-/* frees and commits count in the block within their windows */
-static void test_windows(void) {
-  int tail;
-  int id;
-  start(256, 1);
-  tail = fill_three_ports();
-  expect(verdict(0, 0, 3, 1280, ADMIT_PUSHOUT, 2, 0) == 0, "push-out on a full buffer");
-  tick(2);
-  expect(sbm_model_evict(now, tail, 16, 72) == 0, "eviction");
-  tick(10);
-  expect(verdict(0, 0, 3, 1280, ADMIT, 0, 0) == 0, "admit with the surplus counted");
-  expect(verdict(0, 5, 0, 20 * 128, DROP_POLICY, 0, 0) != 0, "drop with offers rejected");
-  expect(verdict(0, 5, 0, 20 * 128, ADMIT_PUSHOUT, 2, 0) == 0, "push-out with the surplus held back");
-  tick(300);
-  expect(verdict(0, 5, 0, 20 * 128, ADMIT_PUSHOUT, 2, 0) != 0, "push-out after the surplus window rejected");
+static void evict(int lane, int id) { sbm_model_evict(now, lane, queue_of[id], first_cell_of[id], cells_of_id[id]); }
 
-  id = fill_recent_commit();
-  expect(verdict(0, 0, 7, 72 * 128, ADMIT_PUSHOUT, 2, 1) != 0, "class 1 while class 0 offers rejected");
-
-  id = fill_recent_commit();
-  expect(verdict(0, 0, 7, 9 * 128, ADMIT_PUSHOUT, 1, 0) != 0, "port 1 while port 2 is longer rejected");
-
-  id = fill_recent_commit();
-  expect(verdict(0, 0, 7, 72 * 128, ADMIT_PUSHOUT, 2, 0) == 0, "push-out over two classes");
-  expect_value(sbm_model_claim(16), 72, "class 0 covers the deficit");
-  tick(200);
-  expect(sbm_model_commit(now, id) != 0, "second commit rejected");
-  expect(sbm_model_start(now, 999) != 0, "start of an unknown packet rejected");
+/* a request in cycle now answered with its first beat in cycle now + delay */
+static void dequeue(int port, int cls, int delay, int id) {
+  int k;
+  sbm_model_request(now, port, cls);
+  tick_to(now + delay);
+  sbm_model_first_beat(now, port, id);
+  if (id < 0) return;
+  for (k = 0; k < cells_of_id[id]; k++) {
+    sbm_model_beat(now, port, id);
+    tick_to(now + 1);
+  }
 }
 
-static void test_commit_window(void) {
-  int id;
-  start(256, 1);
-  put(1, 0, 60);
-  put(3, 0, 60);
-  settle();
-  id = next_id;
-  expect(verdict(0, 2, 0, 72 * 128, ADMIT, 0, 0) == 0, "admit of 72 cells");
-  put(4, 0, 64);
-  tick(10);
-  expect(sbm_model_commit(now, id) == 0, "late commit");
-  tick(2);
-  expect(verdict(0, 0, 7, 10 * 128, DROP_POLICY, 0, 0) == 0, "drop while the commit may be unseen");
-  tick(2048 + 64);
-  expect(verdict(0, 0, 7, 10 * 128, DROP_POLICY, 0, 0) != 0, "drop after the commit window rejected");
+static int finish(void) {
+  tick_to(now + 12);
+  return sbm_model_finish(now) + errors;
 }
 
-static void test_dequeue(void) {
-  int first;
+/* decision function */
+
+static void fill_window(struct sbm_decide_queue *queue, int count, int cells, int first) {
+  int k;
+  for (k = 0; k < count; k++) {
+    queue->window[k].first_cell = first + k * 100;
+    queue->window[k].cells = cells;
+  }
+  queue->window_count = count;
+}
+
+static void test_decide(void) {
+  static struct sbm_decide_state state;
+  static struct sbm_decide_result result;
+  static struct sbm_decide_result chained;
+  struct sbm_decide_arrival arrival;
+  struct sbm_decide_queue *victim = &state.queue[1 * 8 + 0];
+
+  memset(&state, 0, sizeof state);
+  state.pushout = 1;
+  state.free_cells = 3;
+  victim->len = victim->elig = 40;
+  fill_window(victim, 4, 5, 1000);
+  victim->commit_seq = 77;
+  arrival.port = 0;
+  arrival.cls = 7;
+  arrival.length = 9 * 128;
+  expect_value(sbm_model_decide(&state, &arrival, &result), ADMIT_PUSHOUT, "decide: push-out");
+  expect_value(result.victim_port, 1, "decide: victim port");
+  expect_value(result.deficit, 6, "decide: deficit");
+  expect_value(result.claim[0].named, 2, "decide: two packets named");
+  expect_value(result.claim[0].first_cell, 1300, "decide: newest named first");
+  expect_value(result.claim[0].seq, 77, "decide: claim sequence");
+  expect_value(result.surplus, 4, "decide: surplus");
+  expect_value(result.next.free_cells, 4, "decide: free count takes the surplus");
+  expect_value(result.next.queue[8].window_count, 2, "decide: window popped from the top");
+  expect_value(result.next.queue[8].elig, 30, "decide: elig falls by named cells");
+  expect_value(result.next.queue[7].len, 9, "decide: arrival counted");
+
+  /* the surplus serves the next arrival of the cycle */
+  arrival.length = 4 * 128;
+  expect_value(sbm_model_decide(&result.next, &arrival, &chained), ADMIT, "decide: chained admit in surplus");
+  expect_value(chained.next.free_cells, 0, "decide: chained free count");
+
+  /* beyond the window */
+  memset(&state, 0, sizeof state);
+  state.pushout = 1;
+  victim->len = victim->elig = 30;
+  fill_window(victim, 3, 1, 0);
+  arrival.length = 10 * 128;
+  expect_value(sbm_model_decide(&state, &arrival, &result), ADMIT_PUSHOUT, "decide: beyond push-out");
+  expect_value(result.claim[0].named, 3, "decide: window exhausted");
+  expect_value(result.claim[0].beyond, 7, "decide: beyond cells");
+  expect(result.beyond_decision, "decide: beyond decision flagged");
+  expect_value(result.next.queue[8].beyond, 7, "decide: X(q)");
+  expect_value(result.next.queue[8].cells_below, 20, "decide: cells below the region");
+  expect_value(result.surplus, 0, "decide: no surplus beyond the window");
+
+  /* X(q) > 0 limits the offer to the window */
+  state = result.next;
+  fill_window(&state.queue[8], 2, 1, 500);
+  state.queue[8].elig += 2;
+  state.queue[8].len += 2;
+  arrival.length = 3 * 128;
+  expect_value(sbm_model_decide(&state, &arrival, &result), DROP_POLICY, "decide: region limits the offer");
+  expect_value(result.ideal_code, ADMIT_PUSHOUT, "decide: unlimited LQD would push out");
+  arrival.length = 2 * 128;
+  expect_value(sbm_model_decide(&state, &arrival, &result), ADMIT_PUSHOUT, "decide: window still offers");
+  expect_value(result.claim[0].beyond, 0, "decide: no second region");
+
+  /* reservation, U and own from the lagged lengths */
+  memset(&state, 0, sizeof state);
+  state.pushout = 1;
+  state.free_cells = 10;
+  state.lag_resv[2] = 4;
+  state.resv[2] = 4;
+  arrival.port = 3;
+  arrival.cls = 2;
+  arrival.length = 10 * 128;
+  expect_value(sbm_model_decide(&state, &arrival, &result), DROP_POLICY, "decide: held-back reservations");
+  expect_value(result.visible, 0, "decide: vis clamps at zero");
+  state.queue[3 * 8 + 2].lag_len = 0;
+  state.lag_resv[2] = 0;
+  expect_value(sbm_model_decide(&state, &arrival, &result), ADMIT, "decide: no reservation");
+
+  /* DT */
+  memset(&state, 0, sizeof state);
+  state.free_cells = 16;
+  state.alpha[1] = -1;
+  arrival.port = 0;
+  arrival.cls = 1;
+  arrival.length = 8 * 128;
+  expect_value(sbm_model_decide(&state, &arrival, &result), ADMIT, "decide: DT admits at alpha F");
+  arrival.length = 9 * 128;
+  expect_value(sbm_model_decide(&state, &arrival, &result), DROP_THRESHOLD, "decide: DT threshold");
+  arrival.length = 0;
+  expect_value(sbm_model_decide(&state, &arrival, &result), DROP_MALFORMED, "decide: malformed");
+
+  /* inconsistent state */
+  memset(&state, 0, sizeof state);
+  state.queue[5].window_count = 1;
+  state.queue[5].window[0].cells = 3;
+  arrival.length = 128;
+  expect_value(sbm_model_decide(&state, &arrival, &result), -1, "decide: window above elig refused");
+}
+
+/* arrival 0 evicts a 72-cell packet, arrivals 1 to 3 fit in its surplus */
+static void test_surplus_reuse(int break_it) {
+  static const int ports[5] = {1, 1, 2, 2, 2};
+  static const int classes[5] = {0, 0, 0, 0, 0};
+  static const int cells[5] = {72, 72, 72, 20, 20};
+  int ids[5];
+  int a[4];
+  int k;
+  begin(256, 1);
+  load(5, ports, classes, cells, ids);
+  expect_value(sbm_model_free(), 0, "surplus reuse: buffer full");
+  for (k = 0; k < 4; k++) a[k] = descriptor(k, 3, 0, k == 0 ? 2 : 20);
+  tick_to(now + 4);
+  verdict(0, a[0], ADMIT_PUSHOUT, 1, 0);
+  for (k = 1; k < 4; k++) verdict(k, a[k], break_it && k == 3 ? ADMIT_PUSHOUT : ADMIT, break_it && k == 3 ? 1 : 0, 0);
+  tick_to(now + 1);
+  evict(2, ids[1]);
+  if (break_it) {
+    expect(finish() != 0, "surplus reuse: a push-out for arrival 3 is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "surplus reuse: verdicts and eviction accepted");
+  expect_value(sbm_model_free(), 10, "surplus reuse: free count after four arrivals");
+  expect_value(sbm_model_queue_len(8), 72, "surplus reuse: victim queue");
+  expect_value(sbm_model_count(SBM_COUNT_SURPLUS_REUSE), 3, "surplus reuse: counted");
+}
+
+/* equal port lengths, each decision changes the longest port */
+static void test_equal_ports(int wrong_port) {
+  int ports[16];
+  int classes[16];
+  int cells[16];
+  int a[4];
+  int k;
+  begin(256, 1);
+  for (k = 0; k < 16; k++) {
+    ports[k] = k % 4;
+    classes[k] = 0;
+    cells[k] = 16;
+  }
+  load(16, ports, classes, cells, NULL);
+  a[0] = descriptor(0, 5, 0, 1);
+  a[1] = descriptor(1, 5, 0, 17);
+  a[2] = descriptor(2, 5, 0, 17);
+  a[3] = descriptor(3, 0, 1, 17);
+  tick_to(now + 4);
+  verdict(0, a[0], ADMIT_PUSHOUT, 0, 0);
+  verdict(1, a[1], ADMIT_PUSHOUT, wrong_port ? 2 : 1, 0);
+  verdict(2, a[2], ADMIT_PUSHOUT, 2, 0);
+  verdict(3, a[3], ADMIT_PUSHOUT, 0, 0);
+  tick_to(now + 1);
+  if (wrong_port) {
+    expect(errors != 0, "equal ports: a tie to the higher index is rejected");
+    return;
+  }
+  evict(0, 13);
+  evict(1, 14);
+  evict(2, 15);
+  evict(3, 9);
+  expect_value(finish(), 0, "equal ports: ties to the lower index after in-cycle changes");
+  expect_value(sbm_model_free(), 12, "equal ports: free count");
+  expect_value(sbm_model_port_len(0), 32 + 17, "equal ports: own port counted with the arrival");
+}
+
+/* start and claim meet on a one-packet queue, the arrival decided in g + order */
+static void test_start_claim(int order) {
+  static const int ports[4] = {1, 1, 1, 1};
+  static const int classes[4] = {0, 1, 1, 1};
+  static const int cells[4] = {72, 72, 72, 40};
+  int ids[4];
+  int arrival;
+  int request;
+  begin(256, 1);
+  load(4, ports, classes, cells, ids);
+
+  /* request in s, start in g = s + 2, the arrival's descriptor in s + order */
+  request = now + 2;
+  if (order < 0) {
+    tick_to(request + order);
+    arrival = descriptor(0, 1, 1, 1);
+    tick_to(request);
+    sbm_model_request(now, 1, 0);
+  } else {
+    tick_to(request);
+    sbm_model_request(now, 1, 0);
+    tick_to(request + order);
+    arrival = descriptor(0, 1, 1, 1);
+  }
+  tick_to(request + order + 4);
+  if (order >= 0) verdict(0, arrival, DROP_POLICY, 0, 0);
+  else verdict(0, arrival, ADMIT_PUSHOUT, 1, 0);
+  tick_to(request + 4);
+  sbm_model_first_beat(now, 1, order < 0 ? -1 : ids[0]);
+  if (order < 0) evict(0, ids[0]);
+  expect_value(finish(), 0, order == 0 ? "start and claim in one cycle, the start wins"
+                                       : order > 0 ? "start then claim, the arrival is dropped"
+                                                   : "claim then start, the response is empty");
+  expect_value(sbm_model_count(SBM_COUNT_START_CLAIM_MEETINGS) > 0, 1, "start and claim meeting counted");
+}
+
+/* the straddler's surplus counts from S(e + 1), a 1-cell window above a 10-cell head */
+static void test_beyond(int variant) {
+  int ports[40];
+  int classes[40];
+  int cells[40];
+  int ids[40];
+  int count = 0;
+  int jumbo;
+  int probe;
   int second;
-  start(256, 1);
-  first = put(4, 2, 10);
-  second = put(4, 2, 20);
-  settle();
-  expect(sbm_model_request(now, 4, 2) == 0, "request");
-  expect(sbm_model_start(now, second) != 0, "start out of commit order rejected");
+  int k;
+  int e;
+  begin(256, 1);
+  ports[count] = 1, classes[count] = 0, cells[count++] = 10;
+  ports[count] = 1, classes[count] = 0, cells[count++] = 6;
+  for (k = 0; k < 16; k++) ports[count] = 1, classes[count] = 0, cells[count++] = 1;
+  ports[count] = 1, classes[count] = 1, cells[count++] = 72;
+  ports[count] = 1, classes[count] = 1, cells[count++] = 72;
+  ports[count] = 1, classes[count] = 1, cells[count++] = 72;
+  ports[count] = 1, classes[count] = 1, cells[count++] = 8;
+  load(count, ports, classes, cells, ids);
+  expect_value(sbm_model_free(), 0, "beyond: buffer full");
+  expect_value(sbm_model_queue_window(8), 16, "beyond: window full");
 
-  start(256, 1);
-  first = put(4, 2, 10);
-  second = put(4, 2, 20);
-  settle();
-  expect(sbm_model_empty(now, 34) == 0, "empty response may come before its verdict");
-  tick(10);
-  expect(sbm_model_empty(now, 35) != 0, "empty response with a startable head rejected");
-  expect(sbm_model_empty(now, 35) == 0, "empty response for an empty queue");
-  expect(sbm_model_start(now, first) == 0, "start of the head");
-  expect(sbm_model_start(now, second) == 0, "start of the next");
-  tick(4);
-  expect(sbm_model_free(now, 10) == 0, "free of the first packet");
-  expect(sbm_model_free(now, 21) != 0, "free of more cells than being read rejected");
-  expect(sbm_model_free(now, 20) == 0, "free of the second packet");
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 256, "all cells free");
-  expect_value(sbm_model_count(SBM_COUNT_EXACT_ADMITTED_CELLS), 0, "nothing admitted");
+  /* 24 cells: 16 named, 8 beyond, M covers 6 and the head straddles with 8 */
+  jumbo = descriptor(0, 0, 0, 24);
+  tick_to(now + 4);
+  verdict(0, jumbo, ADMIT_PUSHOUT, 1, 0);
+  tick_to(now + 1);
+  expect_value(sbm_model_queue_beyond(8), 8, "beyond: X(q)");
+  expect_value(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS), 1, "beyond: decision counted");
+  for (k = 2; k < 18; k++) {
+    evict(k % 4, ids[k]);
+    if (k % 4 == 1) tick_to(now + 1);
+  }
 
-  /* the empty beat was offered before the commit window of the head had passed */
-  start(256, 1);
-  put(5, 3, 10);
-  tick(2048 + 256 + 64);
-  expect(sbm_model_empty_offered(now, 43, now - 30) == 0, "empty offered inside the window");
-  expect(sbm_model_empty_offered(now, 43, now) == 0, "empty offered after the window held");
-  tick(10);
-  expect(sbm_model_empty(now, 50) != 0, "empty offered after the window rejected");
+  /* the head cannot start while it straddles */
+  sbm_model_request(now, 1, 0);
+  tick_to(now + 4);
+  sbm_model_first_beat(now, 1, variant == 1 ? ids[0] : -1);
+  tick_to(now + 1);
+  evict(0, ids[1]);
+  tick_to(now + 1);
+
+  /* decisions in e + 1 and e + 2 around the straddler's surplus */
+  e = now + 1;
+  probe = descriptor(0, 7, 7, 1);
+  tick_to(e);
+  evict(1, ids[0]);
+  second = descriptor(1, 7, 7, 8);
+  tick_to(e + 3);
+  verdict(0, probe, variant == 2 ? ADMIT : ADMIT_PUSHOUT, variant == 2 ? 0 : 1, variant == 2 ? 0 : 1);
+  tick_to(e + 4);
+  verdict(1, second, ADMIT, 0, 0);
+  tick_to(now + 1);
+  evict(0, ids[count - 1]);
+  if (variant) {
+    expect(finish() != 0, variant == 1 ? "beyond: a start of the straddler is rejected"
+                                       : "beyond: surplus seen before S(e + 1) is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "beyond: jumbo against one-cell victims, straddler surplus at its report");
+  expect_value(sbm_model_history(SBM_HISTORY_FREE, 0, e), 0, "beyond: no surplus in S(e)");
+  expect_value(sbm_model_history(SBM_HISTORY_FREE, 0, e + 1), 15, "beyond: surplus in S(e + 1)");
+  expect_value(sbm_model_queue_beyond(8), 0, "beyond: region ended");
+  expect_value(sbm_model_queue_len(8), 0, "beyond: victim queue empty");
+  expect_value(sbm_model_count(SBM_COUNT_BEYOND_EVICTIONS), 2, "beyond: beyond evictions");
 }
 
-static void test_reinit(void) {
-  start(256, 1);
-  put(0, 0, 72);
-  sbm_model_init(512, 4, 1);
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 512, "second init");
-  expect_value(sbm_model_count(SBM_COUNT_VERDICTS), 0, "second init clears counts");
-  put(0, 0, 72);
-  sbm_model_reset();
-  expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), 512, "reset");
-  expect_value(sbm_model_queue_len(0), 0, "reset empties queues");
-  expect(sbm_model_commit(now, 1) != 0, "packet forgotten at reset");
+/* an evicted straddler stays the oldest eligible packet until S(e + 1) */
+static void test_straddler_blocks(int wrong) {
+  int ports[20];
+  int classes[20];
+  int cells[20];
+  int ids[20];
+  int count = 0;
+  int small;
+  int jumbo;
+  int e;
+  int k;
+  begin(256, 1);
+  ports[count] = 1, classes[count] = 0, cells[count++] = 10;
+  for (k = 0; k < 16; k++) ports[count] = 1, classes[count] = 0, cells[count++] = 1;
+  for (k = 0; k < 3; k++) ports[count] = 1, classes[count] = 1, cells[count++] = 72;
+  load(count, ports, classes, cells, ids);
+  expect_value(sbm_model_free(), 14, "straddler: free count");
+
+  /* the small packet takes a free cell, the jumbo names 16 and claims 5 of the head */
+  small = descriptor(0, 1, 0, 1);
+  jumbo = descriptor(1, 0, 0, 34);
+  tick_to(now + 4);
+  verdict(0, small, ADMIT, 0, 0);
+  verdict(1, jumbo, ADMIT_PUSHOUT, 1, 0);
+  deliver(small);
+  tick_to(now + 1);
+  for (k = 1; k < 17; k++) {
+    evict(k % 4, ids[k]);
+    if (k % 4 == 0) tick_to(now + 1);
+  }
+  tick_to(now + 4);
+  expect_value(sbm_model_queue_beyond(8), 5, "straddler: X(q)");
+  expect_value(sbm_model_queue_window(8), 1, "straddler: the small packet is in the window");
+
+  /* the head's event in e, a start in g = e + 1 still sees it */
+  sbm_model_request(now, 1, 0);
+  tick_to(now + 1);
+  e = now;
+  evict(0, ids[0]);
+  tick_to(e + 3);
+  sbm_model_first_beat(now, 1, wrong ? small : -1);
+  tick_to(now + 1);
+
+  /* the region has ended in S(e + 1), the small packet starts */
+  sbm_model_request(now, 1, 0);
+  tick_to(now + 4);
+  sbm_model_first_beat(now, 1, small);
+  sbm_model_beat(now, 1, small);
+  if (wrong) {
+    expect(finish() != 0, "straddler: a start above the region in e + 1 is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "straddler: an evicted straddler holds starts until its report");
+  expect_value(sbm_model_queue_len(8), 0, "straddler: queue empty");
 }
 
-/* random traffic from a block that follows the policy on its own lagging state */
-
-#define SIM_PACKETS 200000
-#define SIM_EVENTS 65536
-#define SIM_LIST 4096
-
-enum { SHOW_FREE, SHOW_EVICT, SHOW_DEQUEUE, SHOW_VERDICT, SHOW_COMMIT, BLOCK_FREE, BLOCK_COMMIT };
-
-enum { HONEST, OVER_ADMIT, NO_OWN_COUNT, OWN_PORT, CLASS_DOWN, NO_MALFORMED, DT_SHIFT };
-
-struct sim_event {
-  int cycle;
-  int kind;
+/* X(q) > 0 limits the offer to the window, and the inversion count sees it */
+static void test_region_limit(void) {
+  int ports[20];
+  int classes[20];
+  int cells[20];
+  int ids[20];
+  int count = 0;
   int a;
   int b;
+  int c;
+  int k;
+  begin(256, 1);
+  ports[count] = 1, classes[count] = 0, cells[count++] = 40;
+  for (k = 0; k < 16; k++) ports[count] = 1, classes[count] = 0, cells[count++] = 1;
+  ports[count] = 1, classes[count] = 1, cells[count++] = 72;
+  ports[count] = 1, classes[count] = 1, cells[count++] = 4;
+  ports[count] = 2, classes[count] = 0, cells[count++] = 72;
+  load(count, ports, classes, cells, ids);
+  ports[0] = 2, classes[0] = 0, cells[0] = 52;
+  load(1, ports, classes, cells, &ids[count]);
+  expect_value(sbm_model_free(), 0, "region limit: buffer full");
+
+  /* 20 cells: 16 named, 4 beyond from the 40-cell head */
+  a = descriptor(0, 3, 0, 20);
+  tick_to(now + 4);
+  verdict(0, a, ADMIT_PUSHOUT, 1, 0);
+  tick_to(now + 1);
+  expect_value(sbm_model_queue_beyond(8), 4, "region limit: X(q)");
+
+  /* port 2 is longest now, and its 52-cell packet makes room for two 1-cell packets of queue 8 */
+  b = descriptor(0, 1, 0, 1);
+  c = descriptor(1, 1, 0, 1);
+  tick_to(now + 4);
+  verdict(0, b, ADMIT_PUSHOUT, 2, 0);
+  verdict(1, c, ADMIT, 0, 0);
+  deliver(b);
+  deliver(c);
+  tick_to(now + 4);
+  expect_value(sbm_model_queue_window(8), 2, "region limit: window refilled by commits");
+  expect_value(sbm_model_free(), 50, "region limit: free count");
+
+  /* deficit 3: class 0 offers only its window of 2, class 1 gives the rest */
+  a = descriptor(0, 3, 0, 53);
+  tick_to(now + 4);
+  verdict(0, a, ADMIT_PUSHOUT, 1, 0);
+  tick_to(now + 1);
+  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 0, "region limit: window covers, no inversion");
+
+  /* window empty: class 0 offers nothing, the unlimited LQD would take class 0 */
+  a = descriptor(0, 3, 0, 4);
+  tick_to(now + 4);
+  verdict(0, a, ADMIT_PUSHOUT, 1, 1);
+  tick_to(now + 1);
+  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 1, "region limit: inversion counted");
+  expect_value(errors, 0, "region limit: verdicts accepted");
+}
+
+/* a verdict must be exactly four cycles after its descriptor */
+static void test_latency(void) {
+  int id;
+  begin(256, 1);
+  id = descriptor(0, 0, 0, 1);
+  tick_to(now + 3);
+  verdict(0, id, ADMIT, 0, 0);
+  tick_to(now + 2);
+  expect(errors != 0, "latency: a verdict after 3 cycles is rejected");
+
+  begin(256, 1);
+  id = descriptor(2, 0, 0, 1);
+  tick_to(now + 5);
+  expect(errors != 0, "latency: a missing verdict is rejected");
+
+  begin(256, 1);
+  id = descriptor(2, 0, 0, 1);
+  tick_to(now + 4);
+  verdict(2, id, ADMIT, 0, 0);
+  tick_to(now + 1);
+  expect_value(errors, 0, "latency: a verdict after 4 cycles is accepted");
+  id = descriptor(1, 0, 0, 0);
+  tick_to(now + 4);
+  verdict(1, id, DROP_MALFORMED, 0, 0);
+  tick_to(now + 1);
+  expect_value(errors, 0, "latency: malformed");
+}
+
+/* a commit in cycle c counts for starts of c + 2, not c + 1 */
+static void test_commit_timing(int early) {
+  int id;
+  begin(256, 1);
+  id = descriptor(0, 4, 3, 2);
+  tick_to(now + 3);
+  sbm_model_request(now, 4, 3);
+  tick_to(now + 1);
+  verdict(0, id, ADMIT, 0, 0);
+  deliver(id);
+  tick_to(now + (early ? 3 : 4));
+  sbm_model_first_beat(now, 4, id);
+  sbm_model_beat(now, 4, id);
+  tick_to(now + 1);
+  sbm_model_beat(now, 4, id);
+  if (early) {
+    expect(finish() != 0, "commit timing: a start in c + 1 is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "commit timing: a start in c + 2 is accepted");
+  expect_value(sbm_model_count(SBM_COUNT_STARTS), 1, "commit timing: started");
+  expect_value(sbm_model_free(), 256, "commit timing: both cells free again");
+}
+
+/* frees count from h + READ_LATENCY + 1, RESV from w + 2 with U four cycles behind */
+static void test_free_and_resv(void) {
+  int id;
+  int h;
+  int w;
+  int a;
+  int b;
+  begin(256, 1);
+  id = load_one(0, 0, 3);
+  sbm_model_request(now, 0, 0);
+  tick_to(now + 4);
+  sbm_model_first_beat(now, 0, id);
+  h = now;
+  sbm_model_beat(now, 0, id);
+  tick_to(now + 1);
+  sbm_model_beat(now, 0, id);
+  tick_to(now + 1);
+  sbm_model_beat(now, 0, id);
+  tick_to(now + 12);
+  expect_value(sbm_model_history(SBM_HISTORY_FREE, 0, h + READ_LATENCY), 253, "free: not in S(h + RL)");
+  expect_value(sbm_model_history(SBM_HISTORY_FREE, 0, h + READ_LATENCY + 1), 254, "free: in S(h + RL + 1)");
+
+  /* 8 queues of class 2 hold back 8 x 20 cells from decision cycle w + 6 */
+  tick_to(now + 12);
+  expect_value(sbm_model_free(), 256, "free: every cell back");
+  w = now;
+  sbm_model_set_resv(w, 2, 20);
+  tick_to(w + 3);
+  a = descriptor(0, 0, 0, 72);
+  tick_to(w + 4);
+  b = descriptor(0, 0, 0, 72);
+  tick_to(w + 7);
+  verdict(0, a, ADMIT, 0, 0);
+  deliver(a);
+  tick_to(w + 8);
+  verdict(0, b, DROP_POLICY, 0, 0);
+  tick_to(now + 4);
+  expect_value(errors, 0, "resv: written in w, held back from decision w + 6");
+  expect_value(sbm_model_history(SBM_HISTORY_QUEUE_LEN, 0, w + 6), 72, "history: queue length");
+  expect_value(sbm_model_history(SBM_HISTORY_PORT_LEN, 0, w + 4), 0, "history: port length before");
+}
+
+/* evictions are each expected exactly once, after the verdict */
+static void test_eviction_checks(void) {
+  static const int ports[4] = {1, 1, 2, 2};
+  static const int classes[4] = {0, 0, 0, 0};
+  static const int cells[4] = {72, 72, 72, 40};
+  int ids[4];
+  int a;
+  int k;
+  for (k = 0; k < 5; k++) {
+    begin(256, 1);
+    load(4, ports, classes, cells, ids);
+    tick_to(now + 1);
+    a = descriptor(0, 3, 0, 10);
+    tick_to(now + 4);
+    verdict(0, a, ADMIT_PUSHOUT, 1, 0);
+    if (k == 0) evict(0, ids[1]);
+    tick_to(now + 1);
+    if (k == 1) evict(0, ids[0]);
+    if (k == 2) {
+      evict(0, ids[1]);
+      evict(1, ids[1]);
+    }
+    if (k == 3) evict(0, ids[2]);
+    if (k == 4) evict(0, ids[1]);
+    if (k == 4) {
+      expect_value(finish(), 0, "evictions: the named packet once");
+      continue;
+    }
+    expect(finish() != 0, k == 0   ? "evictions: in the verdict's cycle rejected"
+                          : k == 1 ? "evictions: a packet that is not named rejected"
+                          : k == 2 ? "evictions: a packet twice rejected"
+                                   : "evictions: another queue rejected, named one missing");
+  }
+}
+
+/* a response is the head at g = first beat - 2, within the start window */
+static void test_start_checks(void) {
+  int id;
+  begin(256, 1);
+  id = load_one(2, 5, 4);
+  sbm_model_request(now, 2, 5);
+  tick_to(now + 3);
+  sbm_model_first_beat(now, 2, id);
+  tick_to(now + 3);
+  expect(errors != 0, "start: first beat before s + 4 rejected");
+
+  begin(256, 1);
+  id = load_one(2, 5, 4);
+  sbm_model_request(now, 2, 5);
+  tick_to(now + 4);
+  sbm_model_first_beat(now, 2, -1);
+  tick_to(now + 3);
+  expect(errors != 0, "start: empty response with a packet to start rejected");
+
+  begin(256, 1);
+  id = load_one(2, 5, 4);
+  sbm_model_request(now, 2, 5);
+  tick_to(now + 2048 + 4);
+  expect(errors != 0, "start: no response within the start window rejected");
+
+  begin(256, 1);
+  id = load_one(2, 5, 4);
+  dequeue(2, 5, 2050, id);
+  expect_value(finish(), 0, "start: response at g = s + 2048 accepted");
+}
+
+/* SBM-DT */
+static void test_dt(void) {
+  int a;
+  int b;
+  begin(256, 0);
+  sbm_model_set_alpha(now, 0, -1);
+  tick_to(now + 2);
+  a = descriptor(0, 0, 0, 72);
+  b = descriptor(1, 0, 0, 72);
+  tick_to(now + 4);
+  verdict(0, a, ADMIT, 0, 0);
+  verdict(1, b, DROP_THRESHOLD, 0, 0);
+  deliver(a);
+  expect_value(finish(), 0, "DT: threshold at alpha 1/2");
+
+  begin(256, 0);
+  a = load_one(0, 0, 4);
+  evict(0, a);
+  expect(finish() != 0, "DT: an eviction is rejected");
+}
+
+/* reset forgets every packet and claim */
+static void test_reset(void) {
+  static const int ports[4] = {1, 2, 2, 2};
+  static const int classes[4] = {0, 0, 0, 0};
+  static const int cells[4] = {72, 72, 72, 40};
+  int a;
+  begin(256, 1);
+  load(4, ports, classes, cells, NULL);
+  a = descriptor(0, 3, 0, 8);
+  tick_to(now + 4);
+  verdict(0, a, ADMIT_PUSHOUT, 2, 0);
+  tick_to(now + 1);
+  sbm_model_reset();
+  tick_to(now + 3);
+  expect_value(sbm_model_free(), 256, "reset: free count");
+  expect_value(sbm_model_port_len(2), 0, "reset: port length");
+  a = descriptor(0, 3, 0, 8);
+  tick_to(now + 4);
+  verdict(0, a, ADMIT, 0, 0);
+  expect_value(finish(), 0, "reset: claims forgotten, first arrival admitted");
+}
+
+/* random traffic from a block written from the specification */
+
+enum {
+  HONEST,
+  VERDICT_LATE,
+  COMMIT_EARLY,
+  FREE_LATE,
+  SURPLUS_EARLY,
+  START_IGNORES_REGION,
+  LAG_SHORT,
+  SKIP_EVICTION,
+  EXTRA_EVICTION,
+  WINDOW_SMALL,
+  RESV_EARLY,
+  MUTANTS
 };
+
+#define SIM_IDS 400000
+#define SIM_CLAIMS 200000
+#define P_FLIGHT 1
+#define P_QUEUED 2
+#define P_NAMED 3
+#define P_GONE 4
 
 struct sim_packet {
   int pipe;
-  int port;
-  int cls;
-  int length;
+  int queue;
   int cells;
+  int length;
   int code;
-  int victim_port;
-  int victim_class;
+  int descriptor_cycle;
+  int victim;
+  int delivered;
+  int first_cell;
+  int state;
+  int seq;
+  int walked;
+  int covered;
+  int in_window;
+};
+
+struct sim_claim {
+  int queue;
+  int seq;
+  int verdict_cycle;
+  int named[16];
+  int count;
+  int beyond;
+  int next;
+};
+
+struct sim_later {
+  int cycle;
+  int kind;
+  int value;
 };
 
 static struct {
-  int num_cells;
-  int pushout;
   int mutant;
+  int pushout;
+  int hot;
+  int num_cells;
   unsigned seed;
-  int free_cells;
-  int stored[64];
-  int committed[64];
-  int claim[64];
-  int resv[8];
-  int alpha[8];
-  int list[64][SIM_LIST];
-  int list_head[64];
-  int list_count[64];
-  int last_commit[64];
-  int request[8];
-  int busy_until[8];
-  struct sim_event events[SIM_EVENTS];
-  int event_count;
-  struct sim_packet packets[SIM_PACKETS];
-  int next_packet;
   int errors;
-  int pushouts;
+  int cycle;
+  struct sbm_decide_state state;
+  int window_id[64][16];
+  int list[64][4096];
+  int list_count[64];
+  int commits[64];
+  int lag_len[16][64];
+  int lag_resv[16][8];
+  int resv_pending[8];
+  int resv_cycle[8];
+  int claim_head[64];
+  int claim_tail[64];
+  int pipe_fifo[4][64];
+  int pipe_head[4];
+  int pipe_count[4];
+  int verdict_due[8][4];
+  int request[8];
+  int request_cycle[8];
+  int start_cycle[8];
+  int response[8];
+  int beats_left[8];
+  int beat_cycle[8];
+  int last_beat[8];
+  int pending_evict[256];
+  int pending_covered[256];
+  int evict_count;
+  struct sim_later later[4096];
+  int later_count;
+  int free_history[64];
+  int next_id;
+  int next_cell;
+  int claims;
   int evictions;
+  int pushouts;
+  int beyond;
+  int starts;
+  int blocked;
+  int mutated;
 } sim;
 
-static int sim_random(int range) {
+static struct sim_packet packets[SIM_IDS];
+static struct sim_claim claims[SIM_CLAIMS];
+
+static unsigned sim_random(unsigned range) {
   sim.seed = sim.seed * 1103515245u + 12345u;
-  return (int)((sim.seed >> 8) % (unsigned)range);
+  return ((sim.seed >> 8) & 0xffffffu) % range;
 }
 
-static void sim_schedule(int cycle, int kind, int a, int b) {
-  if (sim.event_count == SIM_EVENTS) {
-    printf("simulation event list full\n");
-    return;
+static void later_add(int cycle, int kind, int value) {
+  if (sim.later_count < 4096) {
+    sim.later[sim.later_count].cycle = cycle;
+    sim.later[sim.later_count].kind = kind;
+    sim.later[sim.later_count].value = value;
+    sim.later_count++;
   }
-  sim.events[sim.event_count].cycle = cycle;
-  sim.events[sim.event_count].kind = kind;
-  sim.events[sim.event_count].a = a;
-  sim.events[sim.event_count].b = b;
-  sim.event_count++;
 }
 
-static int sim_len(int q) { return sim.stored[q] - sim.claim[q]; }
+#define LATER_COMMIT 1
+#define LATER_FREE 2
+#define LATER_REPORT 3
 
-static int sim_elig(int q) {
-  int elig = sim.committed[q] - sim.claim[q];
-  return elig < 0 ? 0 : (elig > sim_len(q) ? sim_len(q) : elig);
-}
-
-static int sim_offer(int q) {
-  int r = sim.resv[q % 8];
-  int limit = sim_len(q) - r - 71;
-  if (r == 0) return sim_elig(q);
-  return limit < 0 ? 0 : (sim_elig(q) < limit ? sim_elig(q) : limit);
-}
-
-static int sim_decide(struct sim_packet *packet) {
-  int n = packet->cells;
-  int a = packet->port * 8 + packet->cls;
-  int held = 0;
-  int vis;
-  int best = -1;
-  int best_len = -1;
-  int allowed;
-  int total = 0;
-  int rest;
-  int q;
-  int p;
-  int c;
-
-  packet->victim_port = 0;
-  packet->victim_class = 0;
-  if (packet->length == 0 || packet->length > 9216)
-    return sim.mutant == NO_MALFORMED && packet->length > 9216 ? DROP_POLICY : DROP_MALFORMED;
-
-  for (q = 0; q < 64; q++)
-    if (q != a && sim.resv[q % 8] > sim_len(q)) held += sim.resv[q % 8] - sim_len(q);
-  vis = sim.free_cells - held;
-  vis = vis < 0 ? 0 : (vis > sim.free_cells ? sim.free_cells : vis);
-
-  if (!sim.pushout) {
-    int k = sim.alpha[packet->cls];
-    int limit;
-    if (sim.mutant == DT_SHIFT) k = -k;
-    limit = k >= 0 ? sim.free_cells << k : sim.free_cells >> -k;
-    if (vis >= n && (sim_len(a) + n <= sim.resv[packet->cls] || sim_len(a) + n <= limit)) {
-      sim.free_cells -= n;
-      sim.stored[a] += n;
-      return ADMIT;
+static void list_drop(int queue, int id) {
+  int k;
+  for (k = 0; k < sim.list_count[queue]; k++)
+    if (sim.list[queue][k] == id) {
+      memmove(&sim.list[queue][k], &sim.list[queue][k + 1], sizeof(int) * (size_t)(sim.list_count[queue] - k - 1));
+      sim.list_count[queue]--;
+      return;
     }
-    return DROP_THRESHOLD;
-  }
-
-  if (vis >= n || (sim.mutant == OVER_ADMIT && vis + 1 >= n && vis > 0)) {
-    sim.free_cells -= n;
-    sim.stored[a] += n;
-    return ADMIT;
-  }
-
-  for (p = 0; p < 8; p++) {
-    int len = (p == packet->port && sim.mutant != NO_OWN_COUNT) ? n : 0;
-    for (c = 0; c < 8; c++) len += sim_len(p * 8 + c);
-    if (len > best_len) {
-      best = p;
-      best_len = len;
-    }
-  }
-  allowed = best != packet->port ? 0xff : (1 << packet->cls) - 1;
-  if (sim.mutant == OWN_PORT && best == packet->port) allowed = (2 << packet->cls) - 1;
-  for (c = 0; c < 8; c++)
-    if (allowed >> c & 1) total += sim_offer(best * 8 + c);
-  if (total < n - vis) return DROP_POLICY;
-
-  rest = n - vis;
-  packet->victim_class = -1;
-  for (c = 0; c < 8 && rest > 0; c++) {
-    int cls = sim.mutant == CLASS_DOWN ? 7 - c : c;
-    int q2 = best * 8 + cls;
-    int take;
-    if (!(allowed >> cls & 1)) continue;
-    take = sim_offer(q2) < rest ? sim_offer(q2) : rest;
-    if (take <= 0) continue;
-    if (packet->victim_class < 0) packet->victim_class = cls;
-    if (sim.mutant == CLASS_DOWN && cls < packet->victim_class) packet->victim_class = cls;
-    sim.claim[q2] += take;
-    rest -= take;
-  }
-  packet->victim_port = best;
-  sim.free_cells -= vis;
-  sim.stored[a] += n;
-  sim.pushouts++;
-  return ADMIT_PUSHOUT;
 }
 
-static int sim_result(int result) {
-  if (result != 0) {
-    if (sim.errors == 0 && sim.mutant == HONEST) printf("model error: %s\n", sbm_model_error());
-    sim.errors++;
+static void sim_commit(int id) {
+  struct sbm_decide_queue *queue = &sim.state.queue[packets[id].queue];
+  int q = packets[id].queue;
+  int capacity = sim.mutant == WINDOW_SMALL && sim.mutated ? 15 : 16;
+  packets[id].state = P_QUEUED;
+  packets[id].seq = sim.commits[q]++;
+  sim.list[q][sim.list_count[q]++] = id;
+  queue->elig += packets[id].cells;
+  queue->commit_seq = sim.commits[q] & 0xffff;
+  if (queue->window_count >= capacity) {
+    packets[sim.window_id[q][0]].in_window = 0;
+    memmove(&queue->window[0], &queue->window[1], sizeof queue->window[0] * 15);
+    memmove(&sim.window_id[q][0], &sim.window_id[q][1], sizeof(int) * 15);
+    queue->window_count--;
   }
-  return result;
+  queue->window[queue->window_count].first_cell = packets[id].first_cell;
+  queue->window[queue->window_count].cells = packets[id].cells;
+  sim.window_id[q][queue->window_count++] = id;
+  packets[id].in_window = 1;
+}
+
+static void sim_report(int id) {
+  struct sbm_decide_queue *queue = &sim.state.queue[packets[id].queue];
+  int surplus = packets[id].cells - packets[id].covered;
+  queue->beyond -= packets[id].covered;
+  queue->len -= surplus;
+  queue->elig -= surplus;
+  queue->cells_below -= surplus;
+  sim.state.free_cells += surplus;
+  if (queue->beyond == 0) queue->cells_below = 0;
+  list_drop(packets[id].queue, id);
+}
+
+/* what enters S(cycle) */
+static void sim_later(int cycle) {
+  int kept = 0;
+  int k;
+  int kind;
+  for (kind = LATER_COMMIT; kind <= LATER_REPORT; kind++)
+    for (k = 0; k < sim.later_count; k++) {
+      struct sim_later *item = &sim.later[k];
+      if (item->cycle != cycle || item->kind != kind) continue;
+      if (kind == LATER_COMMIT) sim_commit(item->value);
+      if (kind == LATER_FREE) sim.state.free_cells += item->value;
+      if (kind == LATER_REPORT) sim_report(item->value);
+    }
+  for (k = 0; k < sim.later_count; k++)
+    if (sim.later[k].cycle > cycle) sim.later[kept++] = sim.later[k];
+  sim.later_count = kept;
+}
+
+/* head: oldest listed packet that no claim names; an evicted straddler keeps
+   its uncovered cells until its report enters the state */
+static int sim_head(int queue) {
+  int k;
+  for (k = 0; k < sim.list_count[queue]; k++) {
+    int id = sim.list[queue][k];
+    if (packets[id].state == P_QUEUED) return id;
+    if (packets[id].state == P_GONE && packets[id].covered < packets[id].cells) return id;
+  }
+  return -1;
+}
+
+static void sim_starts(int cycle) {
+  int port;
+  for (port = 0; port < 8; port++) {
+    int queue;
+    int head;
+    struct sbm_decide_queue *counts;
+    if (sim.request[port] < 0 || sim.start_cycle[port] >= 0) continue;
+    if (cycle < sim.request_cycle[port] + 2) continue;
+    if (cycle < sim.request_cycle[port] + 256 && sim_random(4) != 0) continue;
+    queue = port * 8 + sim.request[port];
+    counts = &sim.state.queue[queue];
+    head = sim_head(queue);
+    sim.start_cycle[port] = cycle;
+    sim.response[port] = -1;
+    if (head < 0 || counts->elig == 0) continue;
+    if (counts->beyond > 0 && packets[head].cells > counts->cells_below) sim.blocked++;
+    if (counts->beyond > 0 && packets[head].cells > counts->cells_below &&
+        !(sim.mutant == START_IGNORES_REGION && sim.mutated))
+      continue;
+    if (packets[head].state != P_QUEUED) continue;
+    sim.response[port] = head;
+    sim.beats_left[port] = packets[head].cells;
+    counts->len -= packets[head].cells;
+    counts->elig -= packets[head].cells;
+    if (counts->beyond > 0) counts->cells_below -= packets[head].cells;
+    if (packets[head].in_window) {
+      memmove(&counts->window[0], &counts->window[1], sizeof counts->window[0] * 15);
+      memmove(&sim.window_id[queue][0], &sim.window_id[queue][1], sizeof(int) * 15);
+      counts->window_count--;
+      packets[head].in_window = 0;
+    }
+    packets[head].state = P_GONE;
+    list_drop(queue, head);
+    sim.starts++;
+  }
+}
+
+static void sim_decide(int cycle) {
+  int pipe;
+  for (pipe = 0; pipe < 4; pipe++) {
+    struct sbm_decide_arrival arrival;
+    static struct sbm_decide_result result;
+    int before[64];
+    int id = sim.verdict_due[(cycle + 2) & 7][pipe];
+    int q;
+    int c;
+    if (id <= 0) continue;
+    arrival.port = packets[id].queue / 8;
+    arrival.cls = packets[id].queue % 8;
+    arrival.length = packets[id].length;
+    for (q = 0; q < 64; q++) before[q] = sim.state.queue[q].window_count;
+    if (sbm_model_decide(&sim.state, &arrival, &result) < 0) {
+      if (sim.mutant == HONEST) printf("sim: %s\n", sbm_model_error());
+      sim.errors++;
+      return;
+    }
+    sim.state = result.next;
+    packets[id].code = result.code;
+    packets[id].cells = result.cells;
+    if (result.code == ADMIT || result.code == ADMIT_PUSHOUT) {
+      packets[id].state = P_FLIGHT;
+      sim.pipe_fifo[pipe][(sim.pipe_head[pipe] + sim.pipe_count[pipe]++) & 63] = id;
+    }
+    if (result.code != ADMIT_PUSHOUT) continue;
+    sim.pushouts++;
+    sim.beyond += result.beyond_decision;
+    for (c = 0; c < 8; c++) {
+      int queue = result.victim_port * 8 + c;
+      struct sim_claim *claim;
+      int k;
+      if (result.claim[c].taken == 0) continue;
+      if (sim.claims >= SIM_CLAIMS - 1) continue;
+      claim = &claims[++sim.claims];
+      claim->queue = queue;
+      claim->seq = sim.commits[queue];
+      claim->verdict_cycle = cycle + 2;
+      claim->count = result.claim[c].named;
+      claim->beyond = result.claim[c].beyond;
+      claim->next = 0;
+      for (k = 0; k < claim->count; k++) {
+        int named = sim.window_id[queue][before[queue] - 1 - k];
+        claim->named[k] = named;
+        packets[named].state = P_NAMED;
+        packets[named].in_window = 0;
+      }
+      if (sim.claim_tail[queue]) claims[sim.claim_tail[queue]].next = sim.claims;
+      else sim.claim_head[queue] = sim.claims;
+      sim.claim_tail[queue] = sim.claims;
+    }
+    /* the packet also carries its verdict */
+    packets[id].victim = result.victim_port * 8 + result.victim_class;
+  }
+}
+
+/* a claim's walk over the live list: named packets, then whole packets below */
+static void sim_walk(int cycle, int queue) {
+  struct sim_claim *claim = &claims[sim.claim_head[queue]];
+  int remaining = claim->beyond;
+  int named = 0;
+  int k;
+  if (claim->verdict_cycle >= cycle || sim.evict_count > 200) return;
+  for (k = sim.list_count[queue] - 1; k >= 0; k--) {
+    int id = sim.list[queue][k];
+    if (packets[id].seq >= claim->seq || packets[id].walked) continue;
+    if (named < claim->count) {
+      if (id != claim->named[named]) {
+        printf("sim: walk of queue %d finds packet %d, the claim names %d\n", queue, id, claim->named[named]);
+        sim.errors++;
+      }
+      named++;
+      packets[id].walked = 1;
+      packets[id].covered = packets[id].cells;
+      sim.pending_evict[sim.evict_count] = id;
+      sim.pending_covered[sim.evict_count++] = 0;
+      continue;
+    }
+    if (remaining == 0) break;
+    packets[id].walked = 1;
+    packets[id].covered = remaining < packets[id].cells ? remaining : packets[id].cells;
+    remaining -= packets[id].covered;
+    sim.pending_evict[sim.evict_count] = id;
+    sim.pending_covered[sim.evict_count++] = 1;
+  }
+  if (sim.mutant == EXTRA_EVICTION && sim.mutated && remaining == 0 && claim->beyond > 0)
+    for (; k >= 0; k--) {
+      int id = sim.list[queue][k];
+      if (packets[id].walked || packets[id].state != P_QUEUED) continue;
+      packets[id].walked = 1;
+      packets[id].covered = 0;
+      sim.pending_evict[sim.evict_count] = id;
+      sim.pending_covered[sim.evict_count++] = 1;
+      break;
+    }
+  sim.claim_head[queue] = claim->next;
+  if (!claim->next) sim.claim_tail[queue] = 0;
 }
 
 static void sim_evictions(int cycle) {
-  int lanes = 0;
-  int start_queue = sim_random(64);
-  int k;
-  for (k = 0; k < 64 && lanes < 4; k++) {
-    int q = (start_queue + k) % 64;
-    int id;
-    int cells;
-    int use;
-    if (sim.claim[q] == 0 || sim.list_count[q] == 0) continue;
-    sim.list_count[q]--;
-    id = sim.list[q][(sim.list_head[q] + sim.list_count[q]) % SIM_LIST];
-    cells = sim.packets[id].cells;
-    use = cells < sim.claim[q] ? cells : sim.claim[q];
-    sim.claim[q] -= use;
-    sim.stored[q] -= cells;
-    sim.committed[q] -= cells;
-    if (cells > use) sim_schedule(cycle + 1 + sim_random(200), BLOCK_FREE, cells - use, 0);
-    sim_schedule(cycle, SHOW_EVICT, id, q);
+  int queue;
+  int lane;
+  for (queue = 0; queue < 64; queue++)
+    if (sim.claim_head[queue] && sim_random(3) == 0) sim_walk(cycle, queue);
+  for (lane = 0; lane < 4 && sim.evict_count > 0; lane++) {
+    int id = sim.pending_evict[0];
+    int beyond = sim.pending_covered[0];
+    memmove(&sim.pending_evict[0], &sim.pending_evict[1], sizeof(int) * (size_t)(sim.evict_count - 1));
+    memmove(&sim.pending_covered[0], &sim.pending_covered[1], sizeof(int) * (size_t)(sim.evict_count - 1));
+    sim.evict_count--;
     sim.evictions++;
-    lanes++;
+    if (sim.mutant == SKIP_EVICTION && sim.mutated && !beyond) {
+      sim.mutant = HONEST;
+      list_drop(packets[id].queue, id);
+      continue;
+    }
+    sbm_model_evict(cycle, lane, packets[id].queue, packets[id].first_cell, packets[id].cells);
+    if (beyond) {
+      later_add(cycle + (sim.mutant == SURPLUS_EARLY && sim.mutated ? 0 : 1), LATER_REPORT, id);
+    } else {
+      list_drop(packets[id].queue, id);
+    }
+    packets[id].state = P_GONE;
   }
 }
 
-static void sim_dequeue(int cycle) {
-  int p;
-  for (p = 0; p < 8; p++) {
-    int q;
-    int beat = cycle + sim_random(16);
-    if (sim.request[p] < 0) continue;
-    q = p * 8 + sim.request[p];
-    sim.request[p] = -1;
-    if (sim.list_count[q] != 0 &&
-        sim.packets[sim.list[q][sim.list_head[q]]].cells <= sim.committed[q] - sim.claim[q]) {
-      int id = sim.list[q][sim.list_head[q]];
-      int cells = sim.packets[id].cells;
-      sim.list_head[q] = (sim.list_head[q] + 1) % SIM_LIST;
-      sim.list_count[q]--;
-      sim.stored[q] -= cells;
-      sim.committed[q] -= cells;
-      sim_schedule(beat, SHOW_DEQUEUE, id, -1);
-      sim_schedule(beat + cells + 4, SHOW_FREE, cells, 0);
-      sim_schedule(beat + cells + 4 + sim_random(65), BLOCK_FREE, cells, 0);
-      sim.busy_until[p] = beat + cells;
-    } else {
-      sim_schedule(beat, SHOW_DEQUEUE, -1, q);
-      sim.busy_until[p] = beat;
+static void sim_addresses(int cycle) {
+  int pipe;
+  for (pipe = 0; pipe < 4; pipe++) {
+    int budget = 2;
+    if (sim_random(8) == 0) continue;
+    while (budget > 0 && sim.pipe_count[pipe] > 0) {
+      int id = sim.pipe_fifo[pipe][sim.pipe_head[pipe] & 63];
+      struct sim_packet *packet = &packets[id];
+      int last;
+      if (packet->descriptor_cycle + 4 > cycle) break;
+      if (packet->delivered == 0) packet->first_cell = sim.next_cell;
+      packet->delivered++;
+      last = packet->delivered == packet->cells;
+      sbm_model_address(cycle, id, sim.next_cell++, last);
+      budget--;
+      if (!last) continue;
+      later_add(cycle + (sim.mutant == COMMIT_EARLY && sim.mutated ? 0 : 1), LATER_COMMIT, id);
+      sim.pipe_head[pipe]++;
+      sim.pipe_count[pipe]--;
     }
   }
+}
+
+static void sim_dequeue(int cycle, int rate) {
+  int port;
+  for (port = 0; port < 8; port++) {
+    if (sim.start_cycle[port] >= 0 && sim.start_cycle[port] + 2 == cycle) {
+      int id = sim.response[port];
+      sbm_model_first_beat(cycle, port, id);
+      if (id < 0) {
+        sim.request[port] = -1;
+        sim.start_cycle[port] = -1;
+        continue;
+      }
+    }
+    if (sim.start_cycle[port] >= 0 && sim.start_cycle[port] + 2 <= cycle && sim.response[port] >= 0 &&
+        sim_random(4) != 0) {
+      int id = sim.response[port];
+      sbm_model_beat(cycle, port, id);
+      later_add(cycle + READ_LATENCY + 1 + (sim.mutant == FREE_LATE && sim.mutated ? 1 : 0), LATER_FREE, 1);
+      if (--sim.beats_left[port] == 0) {
+        sim.request[port] = -1;
+        sim.start_cycle[port] = -1;
+        sim.response[port] = -1;
+      }
+      continue;
+    }
+    if (sim.request[port] < 0 && (int)sim_random(100) < (sim.hot && port == 0 ? rate / sim.hot : rate)) {
+      sim.request[port] = (int)sim_random(3) * (sim_random(2) ? 1 : 3) % 8;
+      sim.request_cycle[port] = cycle;
+      sim.start_cycle[port] = -1;
+      sbm_model_request(cycle, port, sim.request[port]);
+    }
+  }
+}
+
+static int sim_length(void) {
+  unsigned pick = sim_random(10);
+  if (pick < 5) return 64 + (int)sim_random(65);
+  if (pick < 8) return 129 + (int)sim_random(1400);
+  if (pick < 9) return 8000 + (int)sim_random(1217);
+  return sim_random(50) == 0 ? 0 : 1 + (int)sim_random(9216);
 }
 
 static void sim_arrivals(int cycle, int load) {
   int pipe;
   for (pipe = 0; pipe < 4; pipe++) {
-    struct sim_packet *packet;
     int id;
-    int kind = sim_random(100);
-    if (sim_random(100) >= load || sim.next_packet >= SIM_PACKETS - 1) continue;
-    id = sim.next_packet++;
-    packet = &sim.packets[id];
-    packet->pipe = pipe;
-    packet->port = sim_random(3) == 0 ? sim_random(2) : sim_random(8);
-    packet->cls = sim_random(8);
-    if (kind < 3) packet->length = sim_random(2) ? 0 : 9217 + sim_random(7000);
-    else if (kind < 60) packet->length = 1 + sim_random(600);
-    else packet->length = 1 + sim_random(9216);
-    packet->cells = (packet->length + 127) / 128;
-    packet->code = sim_decide(packet);
-    sim_schedule(cycle + 2, SHOW_VERDICT, id, 0);
-    if (packet->code == ADMIT || packet->code == ADMIT_PUSHOUT)
-      sim_schedule(cycle + 3 + sim_random(24), SHOW_COMMIT, id, 0);
+    int port;
+    int cls;
+    int length;
+    if ((int)sim_random(100) >= load || sim.next_id >= SIM_IDS - 1 || sim.pipe_count[pipe] > 6) continue;
+    id = sim.next_id++;
+    port = sim_random(3) == 0 ? (int)sim_random(2) : (int)sim_random(8);
+    cls = (int)sim_random(3) * 3 % 8;
+    length = sim_length();
+    /* hot queue 0 of short packets, long arrivals elsewhere */
+    if (sim.hot && pipe < 2) {
+      port = 0;
+      cls = 0;
+      length = sim_random(10) < 7 ? 64 + (int)sim_random(65) : 129 + (int)sim_random(1200);
+    } else if (sim.hot) {
+      port = 2 + (int)sim_random(6);
+      length = 4000 + (int)sim_random(5217);
+    }
+    memset(&packets[id], 0, sizeof packets[id]);
+    packets[id].pipe = pipe;
+    packets[id].queue = port * 8 + cls;
+    packets[id].length = length;
+    packets[id].descriptor_cycle = cycle;
+    sim.verdict_due[(cycle + 4) & 7][pipe] = id;
+    sbm_model_descriptor(cycle, pipe, id, port, cls, packets[id].length);
   }
 }
 
-/* events of one kind and cycle are shown in the order they were scheduled */
-static void sim_show(int cycle, int kind) {
-  int k;
-  for (k = 0; k < sim.event_count; k++) {
-    struct sim_event event = sim.events[k];
-    struct sim_packet *packet = &sim.packets[event.a >= 0 ? event.a : 0];
-    if (event.cycle != cycle || event.kind != kind) continue;
-    memmove(&sim.events[k], &sim.events[k + 1], sizeof event * (size_t)(sim.event_count - k - 1));
-    sim.event_count--;
-    k--;
-    switch (kind) {
-      case SHOW_FREE:
-        sim_result(sbm_model_free(cycle, event.a));
-        break;
-      case SHOW_EVICT:
-        sim_result(sbm_model_evict(cycle, event.a, event.b, packet->cells));
-        break;
-      case SHOW_DEQUEUE:
-        if (event.a < 0) sim_result(sbm_model_empty(cycle, event.b));
-        else sim_result(sbm_model_start(cycle, event.a));
-        break;
-      case SHOW_VERDICT:
-        sim_result(sbm_model_verdict(cycle, packet->pipe, event.a, packet->port, packet->cls,
-                                     packet->length, packet->code, packet->victim_port,
-                                     packet->victim_class));
-        break;
-      case SHOW_COMMIT: {
-        int q = packet->port * 8 + packet->cls;
-        int when = cycle + 1 + sim_random(160);
-        if (when < sim.last_commit[q]) when = sim.last_commit[q];
-        sim.last_commit[q] = when;
-        sim_result(sbm_model_commit(cycle, event.a));
-        sim_schedule(when, BLOCK_COMMIT, event.a, 0);
-        break;
-      }
-      case BLOCK_FREE:
-        sim.free_cells += event.a;
-        break;
-      case BLOCK_COMMIT: {
-        int q = packet->port * 8 + packet->cls;
-        sim.list[q][(sim.list_head[q] + sim.list_count[q]) % SIM_LIST] = event.a;
-        sim.list_count[q]++;
-        sim.committed[q] += packet->cells;
-        break;
-      }
+static void sim_verdicts(int cycle) {
+  int pipe;
+  for (pipe = 0; pipe < 4; pipe++) {
+    int id = sim.verdict_due[cycle & 7][pipe];
+    if (id <= 0) continue;
+    sim.verdict_due[cycle & 7][pipe] = 0;
+    if (sim.mutant == VERDICT_LATE && sim.mutated) {
+      sim.mutant = HONEST;
+      sim.verdict_due[(cycle + 1) & 7][pipe] = id;
+      continue;
+    }
+    sbm_model_verdict(cycle, pipe, id, packets[id].code,
+                      packets[id].code == ADMIT_PUSHOUT ? packets[id].victim / 8 : 0,
+                      packets[id].code == ADMIT_PUSHOUT ? packets[id].victim % 8 : 0);
+  }
+}
+
+static void sim_registers(int cycle) {
+  int c;
+  int q;
+  int lag = sim.mutant == LAG_SHORT && sim.mutated ? 3 : 4;
+  int delay = sim.mutant == RESV_EARLY && sim.mutated ? 1 : 2;
+  for (c = 0; c < 8; c++)
+    if (sim.resv_cycle[c] >= 0 && sim.resv_cycle[c] + delay <= cycle) {
+      sim.state.resv[c] = sim.resv_pending[c];
+      sim.resv_cycle[c] = -1;
+    }
+  for (q = 0; q < 64; q++) sim.state.queue[q].lag_len = sim.lag_len[(cycle - lag) & 15][q];
+  memcpy(sim.state.lag_resv, sim.lag_resv[(cycle - lag) & 15], sizeof sim.state.lag_resv);
+  if (sim_random(3000) == 0) {
+    c = (int)sim_random(3);
+    if (sim.resv_cycle[c] < 0) {
+      sim.resv_pending[c] = (int)sim_random(24);
+      sim.resv_cycle[c] = cycle;
+      sbm_model_set_resv(cycle, c, sim.resv_pending[c]);
+    }
+  }
+  if (!sim.pushout && sim_random(2000) == 0) {
+    c = (int)sim_random(8);
+    if (sim.resv_cycle[c] < 0) {
+      int exponent = (int)sim_random(9) - 4;
+      sbm_model_set_alpha(cycle, c, exponent);
+      sim.resv_pending[c] = sim.state.resv[c];
+      sim.resv_cycle[c] = cycle;
+      later_add(cycle + 2, 100 + c, exponent);
     }
   }
 }
 
-static void sim_requests(int cycle, int deq_load, int draining) {
-  int p;
-  for (p = 0; p < 8; p++) {
-    int c;
-    int k;
-    if (sim.busy_until[p] >= cycle || sim.request[p] >= 0 || sim_random(100) >= deq_load) continue;
-    c = sim_random(8);
-    for (k = 0; k < 8 && (draining || sim_random(4) != 0); k++)
-      if (sim.list_count[p * 8 + (c + k) % 8] != 0) {
-        c = (c + k) % 8;
-        break;
-      }
-    if (draining && sim.list_count[p * 8 + c] == 0) continue;
-    sim.request[p] = c;
-    sim.busy_until[p] = cycle + 1000000;
-    sim_result(sbm_model_request(cycle, p, c));
-  }
+static void sim_alpha(int cycle) {
+  int k;
+  for (k = 0; k < sim.later_count; k++)
+    if (sim.later[k].cycle == cycle && sim.later[k].kind >= 100) sim.state.alpha[sim.later[k].kind - 100] = sim.later[k].value;
 }
 
-static int sim_idle(void) {
+static int sim_busy(void) {
   int q;
+  int p;
+  if (sim.evict_count || sim.later_count) return 1;
   for (q = 0; q < 64; q++)
-    if (sim.stored[q] != 0) return 0;
-  return sim.event_count == 0;
+    if (sim.claim_head[q]) return 1;
+  for (p = 0; p < 4; p++)
+    if (sim.pipe_count[p]) return 1;
+  return 0;
 }
 
-/* returns the number of model errors */
-static int sim_run(int num_cells, int pushout, int mutant, unsigned seed, int cycles) {
+static int sim_run(int num_cells, int pushout, int hot, int mutant, unsigned seed, int cycles) {
   int cycle;
   int k;
+  int end = 0;
   memset(&sim, 0, sizeof sim);
   sim.num_cells = num_cells;
   sim.pushout = pushout;
   sim.mutant = mutant;
+  sim.hot = hot;
   sim.seed = seed;
-  sim.free_cells = num_cells;
-  sim.next_packet = 1;
-  for (k = 0; k < 8; k++) sim.request[k] = -1;
-  sbm_model_init(num_cells, 4, pushout);
-  sbm_model_reset();
+  sim.next_id = 1;
+  sim.state.pushout = pushout;
+  sim.state.free_cells = num_cells;
   for (k = 0; k < 8; k++) {
-    sim.resv[k] = (k < 3) ? sim_random(num_cells / 64 + 1) : 0;
-    sim.alpha[k] = sim_random(9) - 4;
-    sbm_model_set_resv(k, sim.resv[k]);
-    sbm_model_set_alpha(k, sim.alpha[k]);
+    sim.request[k] = -1;
+    sim.start_cycle[k] = -1;
+    sim.response[k] = -1;
+    sim.resv_cycle[k] = -1;
   }
+  sbm_model_init(num_cells, READ_LATENCY, pushout);
 
   for (cycle = 1; cycle < cycles * 4; cycle++) {
     int draining = cycle > cycles;
-    if (draining && sim_idle() && cycle > cycles + 1000) break;
-    sim_show(cycle, BLOCK_FREE);
-    sim_show(cycle, BLOCK_COMMIT);
+    sim.mutated = cycle > cycles / 2;
+    if (sim.errors) break;
+    if (draining && !sim_busy() && cycle > cycles + 400) {
+      end = cycle;
+      break;
+    }
+
+    /* decision cycle */
+    sim_registers(cycle);
+    sim_alpha(cycle);
+    sim_starts(cycle);
+    sim_decide(cycle);
+
+    /* port events */
+    sim_verdicts(cycle);
+    sim_addresses(cycle);
+    sim_dequeue(cycle, draining ? 60 : 15);
     sim_evictions(cycle);
-    sim_dequeue(cycle);
-    if (!draining) sim_arrivals(cycle, 45);
-    sim_show(cycle, SHOW_FREE);
-    sim_show(cycle, SHOW_EVICT);
-    sim_show(cycle, SHOW_DEQUEUE);
-    sim_show(cycle, SHOW_VERDICT);
-    sim_show(cycle, SHOW_COMMIT);
-    sbm_model_tick(cycle);
+    if (!draining) sim_arrivals(cycle, 55);
+
+    /* what enters S(cycle) */
+    sim_later(cycle);
+    for (k = 0; k < 64; k++) sim.lag_len[cycle & 15][k] = sim.state.queue[k].len;
+    sim.free_history[cycle & 63] = sim.state.free_cells;
+    memcpy(sim.lag_resv[cycle & 15], sim.state.resv, sizeof sim.state.resv);
+
+    if (sbm_model_tick(cycle)) {
+      sim.errors++;
+      if (mutant == HONEST) printf("seed %u: %s\n", seed, sbm_model_error());
+    }
     if (sim.errors && mutant != HONEST) break;
-    sim_requests(cycle, draining ? 100 : 12, draining);
+  }
+  if (!sim.errors && sbm_model_finish(end ? end : cycle)) {
+    sim.errors++;
+    if (mutant == HONEST) printf("seed %u finish: %s\n", seed, sbm_model_error());
+  }
+  if (mutant == HONEST && sim.errors == 0 && sbm_model_free() != sim.free_history[sbm_model_cycle() & 63]) {
+    printf("seed %u: model free %d, block %d in S(%d)\n", seed, sbm_model_free(),
+           sim.free_history[sbm_model_cycle() & 63], sbm_model_cycle());
+    sim.errors++;
   }
   return sim.errors;
 }
@@ -968,51 +1304,78 @@ static int sim_run(int num_cells, int pushout, int mutant, unsigned seed, int cy
 static void test_random_traffic(void) {
   static const int sizes[3] = {256, 1024, 4096};
   int run;
-  for (run = 0; run < 6; run++) {
-    int errors;
+  for (run = 0; run < 10; run++) {
+    char name[96];
     int cells = sizes[run % 3];
-    errors = sim_run(cells, run < 4, HONEST, 7u + (unsigned)run, 20000);
-    expect_value(errors, 0, "legal random traffic raises no error");
-    expect(sim_idle(), "random traffic drains");
-    expect_value(sbm_model_count(SBM_COUNT_FREE_CELLS), cells, "model free count after drain");
-    expect_value(sbm_model_count(SBM_COUNT_CLAIMS), 0, "model claims after drain");
-    expect_value(sbm_model_count(SBM_COUNT_EXACT_ADMITTED_CELLS), 0, "model admitted cells after drain");
-    if (run < 4) expect(sim.evictions > 100, "random traffic pushes out");
+    int pushout = run < 4 || run >= 6;
+    int hot = run >= 9 ? 1 : run >= 6 ? 4 : 0;
+    int errors_seen = sim_run(cells, pushout, hot, HONEST, 7u + (unsigned)run, 30000);
+    snprintf(name, sizeof name, "random %s%s %d cells seed %d: no error", pushout ? "PO" : "DT", hot ? " hot" : "",
+             cells, 7 + run);
+    expect_value(errors_seen, 0, name);
+    if (pushout) {
+      printf("random PO%s %d cells: %d push-outs, %d beyond-window, %d inversions, %d evictions, %d starts\n",
+             hot ? " hot" : "", cells, sbm_model_count(SBM_COUNT_PUSHOUT_VERDICTS), sbm_model_count(SBM_COUNT_BEYOND_DECISIONS),
+             sbm_model_count(SBM_COUNT_INVERSIONS), sbm_model_count(SBM_COUNT_EVICTIONS),
+             sbm_model_count(SBM_COUNT_STARTS));
+      printf("  starts held by a region: %d\n", sim.blocked);
+      expect(sbm_model_count(SBM_COUNT_PUSHOUT_VERDICTS) > 100, "random traffic pushes out");
+      if (cells > 256) expect(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS) > 0, "random traffic goes beyond the window");
+      expect_value(sbm_model_count(SBM_COUNT_EVICTIONS), sim.evictions, "every eviction matched");
+    } else {
+      expect(sbm_model_count(SBM_COUNT_VERDICTS) > 1000, "random DT traffic decided");
+    }
+    expect(sbm_model_count(SBM_COUNT_STARTS) > 100, "random traffic starts packets");
+    expect_value(sbm_model_count(SBM_COUNT_PENDING_EVICTIONS), 0, "no expected eviction left");
   }
 }
 
 static void test_random_mutants(void) {
-  static const char *names[7] = {"", "over-admission", "arrival not counted on its own port",
-                                 "own-port class", "classes from the top", "malformed as policy drop",
-                                 "alpha sign"};
+  static const char *names[MUTANTS] = {"",
+                                       "verdict late",
+                                       "commit visible a cycle early",
+                                       "free a cycle late",
+                                       "straddler surplus in S(e)",
+                                       "start inside the region",
+                                       "U from S(X-3)",
+                                       "named eviction missing",
+                                       "extra eviction below the region",
+                                       "window of 15",
+                                       "RESV from w + 1"};
   int mutant;
-  for (mutant = OVER_ADMIT; mutant <= DT_SHIFT; mutant++) {
+  for (mutant = VERDICT_LATE; mutant < MUTANTS; mutant++) {
     char name[96];
     snprintf(name, sizeof name, "mutant caught: %s", names[mutant]);
-    expect(sim_run(1024, mutant != DT_SHIFT, mutant, 99u, 60000) > 0, name);
+    expect(sim_run(mutant == RESV_EARLY || mutant == START_IGNORES_REGION ? 256 : 1024, 1,
+                   mutant == START_IGNORES_REGION ? 1 : (mutant >= SURPLUS_EARLY && mutant != RESV_EARLY) * 4, mutant, 99u,
+                   30000) > 0,
+           name);
   }
 }
 
 int main(void) {
-  test_plain_admit();
-  test_longest_port();
-  test_tie();
-  test_own_port();
-  test_class_order();
-  test_two_class_take();
-  test_same_cycle();
-  test_reservation_clamp();
-  test_overshoot();
-  test_surplus();
-  test_start_before_claim();
-  test_late_split();
-  test_named_class_stays();
-  test_threshold();
-  test_malformed();
-  test_windows();
-  test_commit_window();
-  test_dequeue();
-  test_reinit();
+  test_decide();
+  test_surplus_reuse(0);
+  test_surplus_reuse(1);
+  test_equal_ports(0);
+  test_equal_ports(1);
+  test_start_claim(0);
+  test_start_claim(1);
+  test_start_claim(-1);
+  test_beyond(0);
+  test_beyond(1);
+  test_beyond(2);
+  test_straddler_blocks(0);
+  test_straddler_blocks(1);
+  test_region_limit();
+  test_latency();
+  test_commit_timing(0);
+  test_commit_timing(1);
+  test_free_and_resv();
+  test_eviction_checks();
+  test_start_checks();
+  test_dt();
+  test_reset();
   test_random_traffic();
   test_random_mutants();
   printf("%d passed, %d failed\n", passed, failed);
