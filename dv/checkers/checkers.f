@@ -1,3 +1,4 @@
+dv/checkers/sbm_addr_tree_checker.sv
 dv/checkers/sbm_admit_checker.sv
 dv/checkers/sbm_cover.sv
 dv/checkers/sbm_csr_checker.sv

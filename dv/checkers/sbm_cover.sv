@@ -21,6 +21,7 @@ module sbm_cover #(
 
     input logic [  7:0] m_deq_valid,
     input logic [  7:0] m_deq_ready,
+    input logic [  7:0] m_deq_first,
     input logic [  7:0] m_deq_last,
     input logic [111:0] m_deq_length,
     input logic [  7:0] m_deq_empty,
@@ -83,6 +84,9 @@ module sbm_cover #(
   logic [PORTS-1:0] deq_handshake;
   logic [PORTS-1:0] deq_empty_response;
   logic [PORTS-1:0] deq_max_cells_response;
+  logic [PORTS-1:0] deq_offered;
+  logic [PORTS-1:0] deq_first_offer;
+  logic [PIPES-1:0] pushout_meets_start;
 
   // arrival port per pipe
   always_ff @(posedge clk) begin
@@ -120,6 +124,29 @@ module sbm_cover #(
       pushout_other_port[pipe] = verdict_pushout[pipe] && victim != arrival;
       pushout_meets_dequeue[pipe] = verdict_pushout[pipe] && deq_handshake[victim];
       wr_two_cells[pipe] = m_wr_valid[pipe] && m_wr_ready[pipe] && m_wr_count[pipe*COUNT_W+:COUNT_W] == COUNT_W'(2);
+    end
+  end
+
+  // first cycle of each response's first beat
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      deq_offered <= '0;
+    end else begin
+      for (int port = 0; port < PORTS; port++) begin
+        if (m_deq_valid[port] && m_deq_ready[port] && m_deq_last[port]) deq_offered[port] <= 1'b0;
+        else if (m_deq_valid[port]) deq_offered[port] <= 1'b1;
+      end
+    end
+  end
+
+  // A verdict comes two cycles after its decision and a first beat two cycles
+  // after its start, so a push-out verdict and a first beat of its victim port
+  // in one cycle are a start and a claim decided in one cycle.
+  always_comb begin
+    deq_first_offer = m_deq_valid & m_deq_first & ~m_deq_empty & ~deq_offered;
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      pushout_meets_start[pipe] = verdict_pushout[pipe] &&
+          deq_first_offer[m_verdict_victim_port[pipe*PORT_W+:PORT_W]];
     end
   end
 
@@ -187,7 +214,8 @@ module sbm_cover #(
         "four_pushouts_one_victim",
         "pushout_meets_dequeue",
         "evict_max_cells",
-        "evict_one_cell"
+        "evict_one_cell",
+        "pushout_meets_start"
       };
     end else begin
       names = {names, "verdict_drop_threshold"};
@@ -230,6 +258,9 @@ module sbm_cover #(
     cover property (@(posedge clk) disable iff (!rst_n) |evict_max_cells) hits["evict_max_cells"]++;
     cover_evict_one_cell :
     cover property (@(posedge clk) disable iff (!rst_n) |evict_one_cell) hits["evict_one_cell"]++;
+    cover_pushout_meets_start :
+    cover property (@(posedge clk) disable iff (!rst_n) |pushout_meets_start)
+      hits["pushout_meets_start"]++;
   end else begin : g_drop_tail
     cover_verdict_drop_threshold :
     cover property (@(posedge clk) disable iff (!rst_n) |verdict_drop_threshold)
@@ -298,3 +329,35 @@ module sbm_cover #(
 endmodule
 
 bind sbm_top sbm_cover #(.PUSHOUT(PUSHOUT)) cover_points (.*);
+
+// decision-path cases that only the model sees, one-cycle flags from the testbench
+module sbm_model_cover (
+    input logic clk,
+    input logic rst_n,
+    input logic beyond_decision,
+    input logic surplus_reuse,
+    input logic start_claim_meeting
+);
+
+  int unsigned hits[string];
+
+  initial begin
+    hits["beyond_window_decision"] = 0;
+    hits["surplus_same_cycle"] = 0;
+    hits["start_claim_meeting"] = 0;
+  end
+
+  final begin
+    foreach (hits[name]) $display("cover %s %0d", name, hits[name]);
+  end
+
+  cover_beyond_window_decision :
+  cover property (@(posedge clk) disable iff (!rst_n) beyond_decision)
+    hits["beyond_window_decision"]++;
+  cover_surplus_same_cycle :
+  cover property (@(posedge clk) disable iff (!rst_n) surplus_reuse) hits["surplus_same_cycle"]++;
+  cover_start_claim_meeting :
+  cover property (@(posedge clk) disable iff (!rst_n) start_claim_meeting)
+    hits["start_claim_meeting"]++;
+
+endmodule

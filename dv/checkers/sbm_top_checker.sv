@@ -37,6 +37,11 @@ module sbm_top_checker #(
     input logic                s_apb_pready
 );
 
+  localparam int VERDICT_LATENCY = 4;
+  localparam int START_BEAT = 2;
+  localparam int START_BEAT_MIN = 2 + START_BEAT;
+  localparam int START_WINDOW = 2048;
+
   // outputs in reset, from the cycle after the first reset edge
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> s_desc_ready == 0 && s_deq_ready == 0)
   else $error("ready output high in reset");
@@ -59,6 +64,14 @@ module sbm_top_checker #(
           s_desc_valid[pipe] && $stable(s_desc_port[pipe*3+:3]) &&
           $stable(s_desc_class[pipe*3+:3]) && $stable(s_desc_length[pipe*14+:14]))
       else $error("pipe %0d descriptor dropped or changed before its handshake", pipe);
+
+      // verdict in exactly VERDICT_LATENCY cycles
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_desc_valid[pipe] && s_desc_ready[pipe] |-> ##VERDICT_LATENCY m_verdict_valid[pipe])
+      else $error("pipe %0d verdict missing %0d cycles after its descriptor", pipe, VERDICT_LATENCY);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          m_verdict_valid[pipe] |-> $past(s_desc_valid[pipe] && s_desc_ready[pipe], VERDICT_LATENCY))
+      else $error("pipe %0d verdict without a descriptor %0d cycles before", pipe, VERDICT_LATENCY);
 
       // verdict fields
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -102,14 +115,44 @@ module sbm_top_checker #(
     end
   endgenerate
 
+  // responses owed, from the request handshake to the last beat handshake
+  logic [7:0] response_owed;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      response_owed <= '0;
+    end else begin
+      for (int index = 0; index < 8; index++) begin
+        if (s_deq_valid[index] && s_deq_ready[index]) response_owed[index] <= 1'b1;
+        else if (m_deq_valid[index] && m_deq_ready[index] && m_deq_last[index])
+          response_owed[index] <= 1'b0;
+      end
+    end
+  end
+
   genvar port;
   generate
     for (port = 0; port < 8; port++) begin : g_port
+      // one request at a time
+      assert property (@(posedge clk) disable iff (!rst_n) response_owed[port] |-> !s_deq_ready[port])
+      else $error("port %0d ready for a request while a response is owed", port);
+
       // dequeue request held until taken
       assert property (@(posedge clk) disable iff (!rst_n)
           s_deq_valid[port] && !s_deq_ready[port] |=>
           s_deq_valid[port] && $stable(s_deq_class[port*3+:3]))
       else $error("port %0d dequeue request dropped or changed before its handshake", port);
+
+      // first beat two cycles after a start, which is two or more cycles after the request
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_deq_valid[port] && s_deq_ready[port] |=> !m_deq_valid[port] [*START_BEAT_MIN-1])
+      else $error("port %0d response earlier than %0d cycles after its request", port,
+                  START_BEAT_MIN);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          s_deq_valid[port] && s_deq_ready[port] |->
+          ##[START_BEAT_MIN:START_WINDOW+START_BEAT] m_deq_valid[port])
+      else $error("port %0d response later than %0d cycles after its request", port,
+                  START_WINDOW + START_BEAT);
 
       // dequeue beat held until taken
       assert property (@(posedge clk) disable iff (!rst_n)

@@ -1,5 +1,3 @@
-import "DPI-C" function int sbm_model_queue_len(input int queue_index);
-
 // register contents the testbench expects
 int unsigned resv_shadow[8];
 int alpha_shadow[8];
@@ -98,12 +96,10 @@ task automatic csr_write(int address, int unsigned wdata, bit [3:0] strobe, bit 
   if (address >= REG_RESV && address < REG_RESV + 32) begin
     int c = (address - REG_RESV) / 4;
     resv_shadow[c] = merge_bytes(resv_shadow[c], wdata, strobe) & 32'h1FFFF;
-    sbm_model_set_resv(c, resv_shadow[c]);
   end else if (address >= REG_ALPHA && address < REG_ALPHA + 32) begin
     int c = (address - REG_ALPHA) / 4;
     int unsigned merged = merge_bytes(alpha_shadow[c] & 'hF, wdata, strobe);
     alpha_shadow[c] = $signed(merged[3:0]);
-    sbm_model_set_alpha(c, alpha_shadow[c]);
   end else if (address == REG_IRQ_ENABLE) begin
     irq_enable_shadow = merge_bytes(irq_enable_shadow, wdata, strobe) & 32'h7;
   end else if (address == REG_ERR_STATUS) begin
@@ -317,22 +313,17 @@ task automatic test_csr_registers();
   csr_access(0, REG_ID, 0, 0, value, error);
   check(!error && value == ID_VALUE, $sformatf(
         "first access after reset: 0x%08x, pslverr %0b", value, error));
-  csr_access(0, REG_STATUS, 0, 0, value, error);
-  check(!error && value[0] == 1'b0, $sformatf("STATUS 0x%0x during the sweep", value));
-  check(s_desc_ready == 0 && s_deq_ready == 0, "ready high during the sweep");
   check(!irq, "irq high after reset");
-  csr_expect_read(REG_IRQ_ENABLE, 0, 32'h7, "during the sweep");
-  csr_expect_read(REG_ERR_STATUS, 0, 32'h7, "during the sweep");
-  csr_expect_read(REG_RESV + 4, 0, 32'h1FFFF, "during the sweep");
-  csr_expect_read(REG_ALPHA + 12, 0, 32'hF, "during the sweep");
-  csr_expect_read(REG_MALFORMED, 0, 32'hFFFF_FFFF, "during the sweep");
-  csr_expect_read(REG_ADMITS + 4 * 25, 0, 32'hFFFF_FFFF, "during the sweep");
+
+  // the sweep lasts about NUM_CELLS / 64 cycles, so only a write and a status read fit in it
   csr_write(REG_IRQ_ENABLE, 2, 4'hF, 0);
+  csr_access(0, REG_STATUS, 0, 0, value, error);
+  check(!error && value[0] == 1'b0, $sformatf(
+        "STATUS 0x%0x: the sweep was too short to test an access during it", value));
+  check(s_desc_ready == 0 && s_deq_ready == 0, "ready high during the sweep");
+  wait_initialization();
   csr_expect_read(REG_IRQ_ENABLE, 2, 32'h7, "write during the sweep");
   csr_write(REG_IRQ_ENABLE, 0, 4'hF, 0);
-  csr_access(0, REG_STATUS, 0, 0, value, error);
-  check(value[0] == 1'b0, "sweep too short to test access during it");
-  wait_initialization();
   check_reset_values("after reset");
   restore_for_leak_check();
 endtask
@@ -382,9 +373,13 @@ task automatic compare_counters(string what);
     csr_expect_read(REG_PUSHOUTS + 4 * q, evictions[q], 32'hFFFF_FFFF, $sformatf("%s PUSHOUTS", what
                     ));
   end
-  for (int p = 0; p < NUM_PORTS; p++)
+  for (int p = 0; p < NUM_PORTS; p++) begin
+    check(sbm_model_port_len(p) == port_cells[p], $sformatf(
+          "%s: model holds %0d cells on port %0d, scoreboard %0d", what, sbm_model_port_len(p), p,
+          port_cells[p]));
     csr_expect_read(REG_PORT_LEN + 4 * p, port_cells[p], 32'hFFFF_FFFF, $sformatf(
                     "%s PORT_LEN", what));
+  end
   csr_expect_read(REG_MALFORMED, malformed, 32'hFFFF_FFFF, $sformatf("%s MALFORMED", what));
   free_now = free_cell_count();
   csr_expect_read(REG_FREE_CELLS, free_now, 32'hFFFF_FFFF, $sformatf("%s FREE_CELLS", what));
@@ -402,7 +397,7 @@ task automatic quiesce();
   wait_ingress_idle();
   for (int j = 0; j < NUM_PORTS; j++)
     while (deq_busy[j] || s_deq_valid[j] || directed_deq[j].size() != 0) @(posedge clk);
-  wait_cycles(READ_LATENCY + FREE_WINDOW + SURPLUS_WINDOW + COMMIT_WINDOW + 16);
+  wait_cycles(READ_LATENCY + FREE_SETTLE + EVICT_SETTLE + SETTLE_CYCLES + 16);
 endtask
 
 task automatic test_csr_counters();

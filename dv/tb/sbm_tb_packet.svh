@@ -32,6 +32,7 @@ class sbm_packet;
   int handshake_cycle;
   int verdict_cycle;
   int commit_cycle;
+  bit passed;
   int addresses[$];
   packet_state_e state;
 
@@ -46,6 +47,8 @@ class sbm_packet;
     this.malformed = (length == 0) || (length > 9216);
     this.handshake_cycle = cycle;
     this.code = -1;
+    this.commit_cycle = -1;
+    this.passed = 0;
     this.state = PKT_WAIT_VERDICT;
   endfunction
 endclass
@@ -64,3 +67,10 @@ typedef struct {
   int packet_id;
   int index;
 } cell_read_t;
+
+// occupancy register read, checked once the model has caught up
+typedef struct {
+  int cycle;
+  int address;
+  int unsigned value;
+} register_read_t;

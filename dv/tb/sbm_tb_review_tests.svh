@@ -2,6 +2,7 @@
 // evictions walk back from the new tail through the old head
 task automatic test_r1_same_queue_reuse();
   int heads[4];
+  int first;
   int id;
   int unsigned value;
   if (!need_cells(1024)) return;
@@ -9,14 +10,15 @@ task automatic test_r1_same_queue_reuse();
   settle();
   dequeue_one(0, 0);
   check(packets[heads[0]].state == PKT_STARTED, "r-1: head packet not dequeued");
-  wait_cycles(READ_LATENCY + FREE_WINDOW);
+  wait_cycles(READ_LATENCY + FREE_SETTLE);
 
-  // scenario set-up: the freed head cell is the last free cell, so the
-  // fill's last packet takes it
+  // scenario set-up: the fill takes every free cell, the freed head cell among them
+  first = next_packet_id;
   fill_queue(0, 0, NUM_CELLS - 3, 1);
   settle();
   check(free_cell_count() == 0, $sformatf("r-1: %0d cells left free", free_cell_count()));
-  check(packets[next_packet_id-1].addresses[0] == packets[heads[0]].addresses[0],
+  check(cell_state[packets[heads[0]].addresses[0]] == CELL_QUEUED &&
+        cell_owner[packets[heads[0]].addresses[0]] >= first,
         "r-1: scenario not reached, the freed head cell was not reused by the queue");
 
   // own-port arrivals of class 7 evict class 0 from the tail back to the head

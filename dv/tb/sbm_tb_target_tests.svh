@@ -68,8 +68,8 @@ function automatic int target_draw_class();
   return target_classes[$urandom_range(target_classes.size() - 1)];
 endfunction
 
-// the model's free count after the previous cycle's events
-always @(negedge clk) if (rst_n) target_free_seen = sbm_model_count(COUNT_FREE_CELLS);
+// the model's free count at the start of the decision cycle whose verdicts come next
+always @(negedge clk) if (rst_n) target_free_seen = sbm_model_free();
 
 always @(posedge clk) begin
   if (!rst_n) begin
@@ -177,10 +177,14 @@ function automatic void target_line(string name, real value, string unit, real l
   $display("TARGET %s %0.4f %s limit %0.4f %s", name, value, unit, limit, met ? "met" : "missed");
 endfunction
 
+// every verdict is also checked against the exact latency as it arrives
 function automatic void target_latency_line();
-  check(target_latency_max > 0, "no verdict seen, the verdict latency was not measured");
-  target_line("verdict_latency", target_latency_max, "cycles", VERDICT_WINDOW,
-              target_latency_max <= VERDICT_WINDOW);
+  check(verdicts_seen > 0, "no verdict seen, the verdict latency was not measured");
+  $display("WINDOW verdict_latency %0d verdicts, %0d to %0d cycles, specified %0d", verdicts_seen,
+           verdict_latency_min, verdict_latency_max, VERDICT_LATENCY);
+  target_line("verdict_latency", verdict_latency_max, "cycles", VERDICT_WINDOW,
+              verdict_latency_max <= VERDICT_WINDOW && verdict_latency_min == VERDICT_LATENCY &&
+              verdict_latency_max == VERDICT_LATENCY);
 endfunction
 
 function automatic real target_percent(longint part, longint whole);
@@ -224,7 +228,7 @@ task automatic test_target_ingress();
     target_source = 1;
     begin
       int verdicts_before = pushout_verdicts;
-      while (sbm_model_count(COUNT_FREE_CELLS) != 0 || pushout_verdicts == verdicts_before)
+      while (sbm_model_free() != 0 || pushout_verdicts == verdicts_before)
         @(posedge clk);
     end
 
@@ -306,18 +310,22 @@ task automatic test_target_fragmentation(int mode, string name, real limit);
   target_latency_line();
 endtask
 
-// evictions the exact state would not choose, in a three-class mix
+// decisions that exact LQD without window limits would take differently, in a three-class mix
 task automatic test_target_inversions();
   int cycles = target_plusarg("TARGET_CYCLES", 60000);
   int pushouts_before = sbm_model_count(COUNT_PUSHOUT_VERDICTS);
   int evictions_before = sbm_model_count(COUNT_EVICTIONS);
   int inversions_before = sbm_model_count(COUNT_INVERSIONS);
   int deviations_before = sbm_model_count(COUNT_PORT_DEVIATIONS);
+  int beyond_before = sbm_model_count(COUNT_BEYOND_DECISIONS);
+  int events_before = evict_events;
   int pushouts;
   int evictions;
   int inversions;
   int deviations;
+  int beyond;
   real rate;
+  real beyond_rate;
 
   target_classes = '{0, 3, 7};
   deq_random = 1;
@@ -339,13 +347,19 @@ task automatic test_target_inversions();
   evictions = sbm_model_count(COUNT_EVICTIONS) - evictions_before;
   inversions = sbm_model_count(COUNT_INVERSIONS) - inversions_before;
   deviations = sbm_model_count(COUNT_PORT_DEVIATIONS) - deviations_before;
-  rate = target_percent(inversions, evictions);
-  $display("target_inversions: %0d push-out verdicts, %0d evictions, %0d inversions (%0.4f%% of verdicts), %0d victim port deviations",
-           pushouts, evictions, inversions, target_percent(inversions, pushouts), deviations);
+  beyond = sbm_model_count(COUNT_BEYOND_DECISIONS) - beyond_before;
+  rate = target_percent(inversions, pushouts);
+  beyond_rate = target_percent(beyond, pushouts);
+  $display("target_inversions: %0d push-out verdicts, %0d evictions, %0d inversions, %0d victim port deviations, %0d beyond-window decisions",
+           pushouts, evictions, inversions, deviations, beyond);
+  $display("WINDOW inversions %0d cycles of arrivals, %0d push-out verdicts", cycles, pushouts);
   check(pushouts > 0 && evictions > 0, "target_inversions: no push-out, the measurement is void");
-  check(evictions == evict_events, $sformatf(
-        "target_inversions: model saw %0d evictions, the ports %0d", evictions, evict_events));
-  target_line("inversions", rate, "%", INVERSION_LIMIT, rate <= INVERSION_LIMIT);
+  check(evictions == evict_events - events_before, $sformatf(
+        "target_inversions: model saw %0d evictions, the ports %0d", evictions,
+        evict_events - events_before));
+  target_line("inversions", rate, "% of push-outs", INVERSION_LIMIT, rate <= INVERSION_LIMIT);
+  $display("RATIO beyond_window_decisions %0.4f %% of push-outs (%0d of %0d), no limit stated",
+           beyond_rate, beyond, pushouts);
   target_latency_line();
 endtask
 

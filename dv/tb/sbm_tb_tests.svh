@@ -293,7 +293,7 @@ task automatic test_dr1();
       settle();
       dequeue_one(0, 0);
       check(packets[first].state == PKT_STARTED, "dr-1: first packet not dequeued");
-      wait_cycles(READ_LATENCY + FREE_WINDOW);
+      wait_cycles(READ_LATENCY + FREE_SETTLE);
       fill_queue(6, 0, 3, 3);
       fill_queue(0, 1, NUM_CELLS - 8, 72);
       settle();
@@ -378,7 +378,7 @@ task automatic test_dr4();
   send(0, 1, 6, 2 * 128);
   send(1, 1, 5, 2 * 128);
   while (first_evict_cycle < 0) @(posedge clk);
-  stop = cycle + SURPLUS_WINDOW + 200;
+  stop = cycle + EVICT_SETTLE + 200;
   while (cycle < stop) begin
     apb_read(REG_FREE_CELLS, value);
     if (value != previous) begin
@@ -387,15 +387,25 @@ task automatic test_dr4();
     end
   end
   wait_ingress_idle();
-  for (int k = 0; k < 6; k++) check(packets[first+k].code == ADMIT_PUSHOUT ||
-                                    packets[first+k].code == ADMIT, $sformatf(
-                                    "dr-4: claim %0d got code %0d", k, packets[first+k].code));
+
+  // one 72-cell packet is named, and its surplus of 70 cells admits the other five
+  expect_verdict(first, ADMIT_PUSHOUT, 0, 0);
+  for (int k = 1; k < 6; k++) expect_verdict(first + k, ADMIT, 0, 0);
+  check(evict_events == 1, $sformatf("dr-4: %0d packets evicted, expected one", evict_events));
   check(value == free_cell_count(), $sformatf("dr-4: FREE_CELLS settles at %0d, scoreboard %0d",
                                               value, free_cell_count()));
-  $display("dr-4: last eviction at %0d, free count settled %0d cycles later", last_evict_cycle,
-           last_change - last_evict_cycle);
-  check(last_change - last_evict_cycle <= SURPLUS_WINDOW + 8, $sformatf(
-        "dr-4: surplus returned %0d cycles after the eviction", last_change - last_evict_cycle));
+  begin
+    int last_event = last_evict_cycle;
+    for (int k = 0; k < 6; k++)
+      if (packets[first+k].verdict_cycle > last_event) last_event = packets[first+k].verdict_cycle;
+    $display("dr-4: last eviction at %0d, last verdict or eviction at %0d, free count settled at %0d",
+             last_evict_cycle, last_event, last_change);
+
+    // the apb reads sample the register every three cycles
+    check(last_change - last_event <= REPORT_DELAY + REGISTER_LAG + 3, $sformatf(
+          "dr-4: free count changed %0d cycles after the last verdict or eviction",
+          last_change - last_event));
+  end
 endtask
 
 // dr-5: frees into one chunk in consecutive cycles, then allocations
@@ -416,6 +426,7 @@ endtask
 `include "sbm_tb_dt_tests.svh"
 `include "sbm_tb_review_tests.svh"
 `include "sbm_tb_target_tests.svh"
+`include "sbm_tb_decision_tests.svh"
 
 task automatic run_test(string name);
   $display("[%0d] test %s, NUM_CELLS %0d, READ_LATENCY %0d, PUSHOUT %0d", cycle, name, NUM_CELLS,
@@ -440,6 +451,16 @@ task automatic run_test(string name);
     "r2_claim_stream": test_r2_claim_stream();
     "r4_surplus_reuse": test_r4_surplus_reuse();
     "r6_resv_overshoot": test_r6_resv_overshoot();
+    "surplus_same_cycle": test_surplus_same_cycle();
+    "equal_ports_in_cycle": test_equal_ports_in_cycle();
+    "start_claim_meeting": test_start_claim_meeting();
+    "commit_during_eviction": test_commit_during_eviction();
+    "dr14_beyond_window": test_dr14_beyond_window();
+    "hot_queue_window": test_hot_queue_window();
+    "reset_claims": test_reset_claims();
+    "dr15": test_dr15();
+    "cases": test_cases();
+    "config_timing": test_config_timing();
     "dt_smoke": test_dt_smoke();
     "dt_random": test_dt_random(NUM_CELLS >= 65536 ? 40000 : 24000);
     "dt_alpha_min": test_dt_alpha(-4);

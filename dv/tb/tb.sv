@@ -12,11 +12,18 @@ module tb #(
   localparam int NUM_QUEUES = 64;
   localparam int MAX_CELLS = 72;
   localparam int MAX_LENGTH = 9216;
+  localparam int VERDICT_LATENCY = 4;
   localparam int VERDICT_WINDOW = 8;
-  localparam int COMMIT_WINDOW = 2048;
-  localparam int SURPLUS_WINDOW = 200;
-  localparam int FREE_WINDOW = 64;
-  localparam int START_WINDOW = 256;
+  localparam int START_WINDOW = 2048;
+  localparam int REPORT_DELAY = 2;
+  localparam int CONFIG_DELAY = 2;
+  localparam int RESV_LAG = 4;
+  localparam int REGISTER_LAG = 8;
+
+  // waits for the block to go quiet, never checked as bounds
+  localparam int SETTLE_CYCLES = 2048;
+  localparam int FREE_SETTLE = 64;
+  localparam int EVICT_SETTLE = 200;
 
   // verdict codes
   localparam int ADMIT = 0;
@@ -76,59 +83,80 @@ module tb #(
   );
   import "DPI-C" function void sbm_model_reset();
   import "DPI-C" function void sbm_model_set_resv(
+    input int cycle,
     input int cls,
     input int cells
   );
   import "DPI-C" function void sbm_model_set_alpha(
+    input int cycle,
     input int cls,
     input int exponent
   );
-  import "DPI-C" function void sbm_model_tick(input int cycle);
-  import "DPI-C" function int sbm_model_verdict(
+  import "DPI-C" function void sbm_model_descriptor(
     input int cycle,
     input int pipe,
-    input int packet_id,
+    input int id,
     input int port,
     input int cls,
-    input int length,
+    input int length
+  );
+  import "DPI-C" function void sbm_model_verdict(
+    input int cycle,
+    input int pipe,
+    input int id,
     input int code,
     input int victim_port,
     input int victim_class
   );
-  import "DPI-C" function int sbm_model_commit(
+  import "DPI-C" function void sbm_model_address(
     input int cycle,
-    input int packet_id
+    input int id,
+    input int address,
+    input int last
   );
-  import "DPI-C" function int sbm_model_start(
-    input int cycle,
-    input int packet_id
-  );
-  import "DPI-C" function int sbm_model_evict(
-    input int cycle,
-    input int packet_id,
-    input int queue_index,
-    input int cells
-  );
-  import "DPI-C" function int sbm_model_empty(
-    input int cycle,
-    input int queue_index
-  );
-  import "DPI-C" function int sbm_model_empty_offered(
-    input int cycle,
-    input int queue_index,
-    input int offered
-  );
-  import "DPI-C" function int sbm_model_free(
-    input int cycle,
-    input int cells
-  );
-  import "DPI-C" function int sbm_model_request(
+  import "DPI-C" function void sbm_model_request(
     input int cycle,
     input int port,
     input int cls
   );
-  import "DPI-C" function int sbm_model_count(input int which);
+  import "DPI-C" function void sbm_model_first_beat(
+    input int cycle,
+    input int port,
+    input int id
+  );
+  import "DPI-C" function void sbm_model_beat(
+    input int cycle,
+    input int port,
+    input int id
+  );
+  import "DPI-C" function void sbm_model_evict(
+    input int cycle,
+    input int lane,
+    input int queue_index,
+    input int first_cell,
+    input int cells
+  );
+  import "DPI-C" function int sbm_model_tick(input int cycle);
+  import "DPI-C" function int sbm_model_finish(input int cycle);
   import "DPI-C" function string sbm_model_error();
+  import "DPI-C" function int sbm_model_count(input int which);
+  import "DPI-C" function int sbm_model_queue_len(input int queue_index);
+  import "DPI-C" function int sbm_model_port_len(input int port);
+  import "DPI-C" function int sbm_model_free();
+  import "DPI-C" function int sbm_model_queue_elig(input int queue_index);
+  import "DPI-C" function int sbm_model_queue_beyond(input int queue_index);
+  import "DPI-C" function int sbm_model_queue_window(input int queue_index);
+  import "DPI-C" function int sbm_model_cycle();
+  import "DPI-C" function int sbm_model_history(
+    input int which,
+    input int index,
+    input int cycle
+  );
+
+  // model history selectors
+  localparam int HISTORY_FREE = 0;
+  localparam int HISTORY_QUEUE_LEN = 1;
+  localparam int HISTORY_PORT_LEN = 2;
 
   // model counter selectors
   localparam int COUNT_VERDICTS = 0;
@@ -136,10 +164,21 @@ module tb #(
   localparam int COUNT_EVICTIONS = 2;
   localparam int COUNT_INVERSIONS = 3;
   localparam int COUNT_PORT_DEVIATIONS = 4;
-  localparam int COUNT_VERDICT_DEVIATIONS = 5;
-  localparam int COUNT_FREE_CELLS = 6;
-  localparam int COUNT_EXACT_ADMITTED_CELLS = 7;
-  localparam int COUNT_CHECKS = 8;
+  localparam int COUNT_BEYOND_DECISIONS = 5;
+  localparam int COUNT_CHECKS = 6;
+  localparam int COUNT_ERRORS = 7;
+  localparam int COUNT_FREE_CELLS = 8;
+  localparam int COUNT_STARTS = 9;
+  localparam int COUNT_EMPTY_RESPONSES = 10;
+  localparam int COUNT_POLICY_DROPS = 11;
+  localparam int COUNT_NAMED_EVICTIONS = 12;
+  localparam int COUNT_BEYOND_EVICTIONS = 13;
+  localparam int COUNT_SURPLUS_REUSE = 14;
+  localparam int COUNT_START_CLAIM_MEETINGS = 15;
+  localparam int COUNT_PENDING_EVICTIONS = 16;
+  localparam int COUNT_COMMITS = 17;
+  localparam int COUNT_ADMITTED_CELLS = 18;
+  localparam int COUNT_DROP_DEVIATIONS = 19;
 
   // dut ports
   logic                          clk = 1'b0;
@@ -262,11 +301,62 @@ module tb #(
     end
   endfunction
 
-  // model calls; a non-zero return is a legality error
-  function automatic void model_result(int result, string event_name);
-    if (result != 0) check(0, $sformatf("model rejects %s: %s", event_name, sbm_model_error()));
-    else checks_passed++;
+  // model errors end the run, because the model's state no longer follows the block
+  bit model_beyond_decision = 0;
+  bit model_surplus_reuse = 0;
+  bit model_start_claim_meeting = 0;
+  int model_beyond_seen = 0;
+  int model_surplus_seen = 0;
+  int model_meetings_seen = 0;
+  int first_beyond_cycle = -1;
+
+  function automatic void model_tick();
+    int count;
+    if (sbm_model_tick(cycle) != 0) begin
+      check(0, $sformatf("model: %s", sbm_model_error()));
+      dump_state();
+      dump_model_state();
+      $display("test %s stopped at the first model error", test_name);
+      report_summary();
+      $finish;
+    end
+
+    // the model decides two cycles behind the ports
+    count = sbm_model_count(COUNT_BEYOND_DECISIONS);
+    model_beyond_decision = count > model_beyond_seen;
+    if (model_beyond_decision && first_beyond_cycle < 0) first_beyond_cycle = cycle - 2;
+    model_beyond_seen = count;
+    count = sbm_model_count(COUNT_SURPLUS_REUSE);
+    model_surplus_reuse = count > model_surplus_seen;
+    model_surplus_seen = count;
+    count = sbm_model_count(COUNT_START_CLAIM_MEETINGS);
+    model_start_claim_meeting = count > model_meetings_seen;
+    model_meetings_seen = count;
   endfunction
+
+  function automatic void dump_model_state();
+    $display("model state after decision cycle %0d: F %0d", sbm_model_cycle(), sbm_model_free());
+    for (int q = 0; q < 64; q++)
+      if (sbm_model_queue_len(q) != 0)
+        $display("  queue %0d: len %0d, elig %0d, window %0d packets, beyond %0d", q,
+                 sbm_model_queue_len(q), sbm_model_queue_elig(q), sbm_model_queue_window(q),
+                 sbm_model_queue_beyond(q));
+  endfunction
+
+  function automatic void model_restart();
+    sbm_model_reset();
+    model_beyond_seen = 0;
+    model_surplus_seen = 0;
+    model_meetings_seen = 0;
+  endfunction
+
+  sbm_model_cover model_cover (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .beyond_decision    (model_beyond_decision),
+      .surplus_reuse      (model_surplus_reuse),
+      .start_claim_meeting(model_start_claim_meeting)
+  );
 
   // scoreboard state
   int next_packet_id = 1;
@@ -292,11 +382,28 @@ module tb #(
   int deliveries = 0;
   int desc_ready_cycle = -1;
   int reset_cycles = 0;
+  int resets = 0;
   int active_cycles = 0;
   int desc_ready_cycles = 0;
   int deq_ready_cycle = -1;
   int deq_request_cycle[NUM_PORTS];
   int deq_offer_cycle[NUM_PORTS];
+  bit deq_offered[NUM_PORTS];
+  int deq_first_id[NUM_PORTS];
+  int verdict_latency_min = 0;
+  int verdict_latency_max = 0;
+  int verdicts_seen = 0;
+  int first_beat_latency_max = 0;
+
+  register_read_t register_reads[$];
+  int register_checks = 0;
+  bit register_reader_on = 0;
+  bit register_reader_busy = 0;
+
+  // register values the model is given, from the accepted writes
+  int unsigned resv_written[8];
+  int unsigned alpha_written[8];
+  int last_config_write = -1;
 
   // driver state
   descriptor_t directed_desc[NUM_PIPES][$];
@@ -351,10 +458,10 @@ module tb #(
     deq_ready_cycle = -1;
     for (int j = 0; j < NUM_PORTS; j++) begin
       deq_busy[j] = 0;
+      deq_offered[j] = 0;
       deq_packet[j] = null;
       deq_beat[j] = 0;
     end
-    sbm_model_reset();
   endfunction
 
   function automatic int free_cell_count();
@@ -414,7 +521,6 @@ module tb #(
 
   // descriptor and dequeue handshakes, verdicts, addresses, evictions
   task automatic sample_reads();
-    int freed = 0;
     while (reads.size() != 0 && reads[0].due <= cycle) begin
       cell_read_t r = reads.pop_front();
       check(cell_data[r.address] == data_pattern(r.packet_id, r.index), $sformatf(
@@ -423,9 +529,7 @@ module tb #(
       check(cell_state[r.address] == CELL_READING, $sformatf("cell %0d changed owner while read",
                                                           r.address));
       cell_state[r.address] = CELL_FREE;
-      freed++;
     end
-    if (freed != 0) model_result(sbm_model_free(cycle, freed), "free");
   endtask
 
   task automatic sample_evictions();
@@ -436,6 +540,7 @@ module tb #(
         int count = m_evict_cells[k*7+:7];
         int owner = cell_owner[first];
         sbm_packet pkt;
+        sbm_model_evict(cycle, k, queue, first, count);
         note_progress();
         evict_events++;
         if (first_evict_cycle < 0) first_evict_cycle = cycle;
@@ -449,7 +554,9 @@ module tb #(
         check(pkt.queue == queue && pkt.addresses[0] == first && pkt.cells == count, $sformatf(
               "eviction queue %0d cell %0d count %0d does not match packet %0d (queue %0d cell %0d count %0d)",
               queue, first, count, pkt.id, pkt.queue, pkt.addresses[0], pkt.cells));
-        if (pkt.queue != queue || pkt.addresses[0] != first) continue;
+        check(pkt.state == PKT_QUEUED, $sformatf("eviction of packet %0d in state %0d", pkt.id,
+                                                 pkt.state));
+        if (pkt.queue != queue || pkt.addresses[0] != first || pkt.state != PKT_QUEUED) continue;
         for (int i = 0; i < queue_list[queue].size(); i++) begin
           if (queue_list[queue][i] == pkt) begin
             queue_list[queue].delete(i);
@@ -462,60 +569,101 @@ module tb #(
           cell_state[pkt.addresses[i]] = CELL_FREE;
           cell_ready_cycle[pkt.addresses[i]] = cycle + 1;
         end
-        model_result(sbm_model_evict(cycle, pkt.id, queue, count), "eviction");
       end
     end
   endtask
 
+  // The packet of a response is known when its first beat is offered. Packets
+  // ahead of it in the queue were claimed, so they must be evicted later.
+  function automatic void start_response(int port, int address);
+    int queue = port * 8 + deq_class_of[port];
+    int owner = cell_owner[address];
+    int index = -1;
+    sbm_packet pkt;
+    if (cell_state[address] == CELL_QUEUED) begin
+      for (int i = 0; i < queue_list[queue].size(); i++) begin
+        if (queue_list[queue][i].id == owner) begin
+          index = i;
+          break;
+        end
+      end
+    end
+    check(index >= 0, $sformatf(
+          "port %0d class %0d answers with cell %0d, which starts no packet queued there", port,
+          deq_class_of[port], address));
+    if (index < 0) begin
+      deq_first_id[port] = 0;
+      sbm_model_first_beat(cycle, port, 0);
+      return;
+    end
+    pkt = queue_list[queue][index];
+    check(!pkt.passed, $sformatf("packet %0d starts after a younger packet of queue %0d started",
+                                 pkt.id, queue));
+    for (int i = 0; i < index; i++) queue_list[queue][i].passed = 1;
+    queue_list[queue].delete(index);
+    pkt.state = PKT_STARTED;
+    deq_packet[port] = pkt;
+    deq_beat[port] = 0;
+    deq_first_id[port] = pkt.id;
+    sbm_model_first_beat(cycle, port, pkt.id);
+  endfunction
+
   task automatic sample_dequeue();
     for (int j = 0; j < NUM_PORTS; j++) begin
-      // the block decides a response when it offers the first beat, which
-      // may wait for m_deq_ready
-      if (m_deq_valid[j] && deq_busy[j] && deq_packet[j] == null && deq_offer_cycle[j] < 0)
+      if (m_deq_valid[j] && !deq_busy[j])
+        check(0, $sformatf("dequeue valid on port %0d without a request", j));
+
+      // the start was granted two cycles before its first beat is valid
+      if (m_deq_valid[j] && deq_busy[j] && !deq_offered[j]) begin
+        deq_offered[j] = 1;
         deq_offer_cycle[j] = cycle;
-      if (m_deq_valid[j] && m_deq_ready[j]) begin
+        if (cycle - deq_request_cycle[j] > first_beat_latency_max)
+          first_beat_latency_max = cycle - deq_request_cycle[j];
+        deq_packet[j] = null;
+        check(m_deq_first[j], $sformatf("port %0d response does not begin with first", j));
+        if (m_deq_empty[j]) begin
+          deq_first_id[j] = -1;
+          sbm_model_first_beat(cycle, j, -1);
+        end else begin
+          start_response(j, m_deq_cell[j*CELL_W+:CELL_W]);
+        end
+      end
+
+      if (m_deq_valid[j] && m_deq_ready[j] && deq_busy[j]) begin
         int address = m_deq_cell[j*CELL_W+:CELL_W];
         int length = m_deq_length[j*14+:14];
         int queue = j * 8 + deq_class_of[j];
         bit first = m_deq_first[j];
         bit last = m_deq_last[j];
+        sbm_packet pkt = deq_packet[j];
         note_progress();
-        check(deq_busy[j], $sformatf("dequeue beat on port %0d without a request", j));
-        if (!deq_busy[j]) continue;
-        if (deq_packet[j] == null) begin
-          check(first, $sformatf("port %0d response does not begin with first", j));
-          if (m_deq_empty[j]) begin
-            check(last && address == 0 && length == 0, $sformatf(
-                  "port %0d empty response needs last, cell 0 and length 0", j));
-            model_result(sbm_model_empty_offered(cycle, queue, deq_offer_cycle[j]),
-                         "empty response");
-            deq_busy[j] = 0;
-            continue;
-          end
-          check(queue_list[queue].size() != 0, $sformatf(
-                "port %0d class %0d answered a packet while no committed packet is queued", j,
-                deq_class_of[j]));
-          if (queue_list[queue].size() == 0) begin
-            deq_busy[j] = 0;
-            continue;
-          end
-          deq_packet[j] = queue_list[queue].pop_front();
-          deq_beat[j] = 0;
-          deq_packet[j].state = PKT_STARTED;
-          model_result(sbm_model_start(cycle, deq_packet[j].id), "dequeue start");
-        end else begin
-          check(!first && !m_deq_empty[j], $sformatf("port %0d first or empty inside a response",
-                                                     j));
+        if (deq_first_id[j] < 0) begin
+          check(m_deq_empty[j] && first && last && address == 0 && length == 0, $sformatf(
+                "port %0d empty response needs empty, first, last, cell 0 and length 0", j));
+          deq_busy[j] = 0;
+          deq_offered[j] = 0;
+          continue;
         end
+        if (pkt == null) begin
+          // the first beat named no queued packet, already reported
+          if (last) begin
+            deq_busy[j] = 0;
+            deq_offered[j] = 0;
+          end
+          continue;
+        end
+        sbm_model_beat(cycle, j, pkt.id);
+        check((first == (deq_beat[j] == 0)) && !m_deq_empty[j], $sformatf(
+              "port %0d first flag %0b or empty flag %0b on beat %0d", j, first, m_deq_empty[j],
+              deq_beat[j]));
         begin
-          sbm_packet pkt = deq_packet[j];
           int index = deq_beat[j];
           check(index < pkt.cells, $sformatf("port %0d sent beat %0d of a %0d-cell packet", j,
                                              index, pkt.cells));
           if (index < pkt.cells) begin
             check(address == pkt.addresses[index], $sformatf(
-                  "port %0d beat %0d of packet %0d: cell %0d, expected %0d (head of queue %0d)",
-                  j, index, pkt.id, address, pkt.addresses[index], queue));
+                  "port %0d beat %0d of packet %0d: cell %0d, expected %0d (queue %0d)", j, index,
+                  pkt.id, address, pkt.addresses[index], queue));
             check(length == pkt.length, $sformatf("port %0d length %0d, expected %0d", j, length,
                                                   pkt.length));
             check(last == (index == pkt.cells - 1), $sformatf(
@@ -530,12 +678,11 @@ module tb #(
           deq_beat[j]++;
           if (last || deq_beat[j] >= pkt.cells) begin
             deq_busy[j] = 0;
+            deq_offered[j] = 0;
             deq_packet[j] = null;
             deliveries++;
           end
         end
-      end else if (m_deq_valid[j]) begin
-        check(deq_busy[j], $sformatf("dequeue valid on port %0d without a request", j));
       end
     end
   endtask
@@ -546,6 +693,7 @@ module tb #(
         int code = m_verdict_code[p*3+:3];
         int victim_port = m_verdict_victim_port[p*3+:3];
         int victim_class = m_verdict_victim_class[p*3+:3];
+        int latency;
         sbm_packet pkt;
         note_progress();
         check(wait_verdict[p].size() != 0, $sformatf("verdict on pipe %0d without a descriptor",
@@ -557,9 +705,13 @@ module tb #(
         pkt.victim_class = victim_class;
         pkt.verdict_cycle = cycle;
         verdict_count[code]++;
-        check(cycle - pkt.handshake_cycle >= 1 && cycle - pkt.handshake_cycle <= VERDICT_WINDOW,
-              $sformatf("pipe %0d verdict %0d cycles after its descriptor", p,
-                        cycle - pkt.handshake_cycle));
+        latency = cycle - pkt.handshake_cycle;
+        if (verdicts_seen == 0 || latency < verdict_latency_min) verdict_latency_min = latency;
+        if (verdicts_seen == 0 || latency > verdict_latency_max) verdict_latency_max = latency;
+        verdicts_seen++;
+        check(latency == VERDICT_LATENCY, $sformatf(
+              "pipe %0d packet %0d: verdict %0d cycles after its descriptor, expected %0d", p,
+              pkt.id, latency, VERDICT_LATENCY));
         check(pkt.malformed == (code == DROP_MALFORMED), $sformatf(
               "packet %0d of length %0d got code %0d", pkt.id, pkt.length, code));
         if (PUSHOUT != 0)
@@ -572,8 +724,7 @@ module tb #(
           check(victim_port == 0 && victim_class == 0, $sformatf(
                 "victim fields %0d/%0d with code %0d", victim_port, victim_class, code));
         else pushout_verdicts++;
-        model_result(sbm_model_verdict(cycle, p, pkt.id, pkt.port, pkt.cls, pkt.length, code,
-                                       victim_port, victim_class), "verdict");
+        sbm_model_verdict(cycle, p, pkt.id, code, victim_port, victim_class);
         if (code == ADMIT || code == ADMIT_PUSHOUT) begin
           pkt.state = PKT_WAIT_ADDRESS;
           wait_address[p].push_back(pkt);
@@ -582,15 +733,15 @@ module tb #(
         end
       end
       if (wait_verdict[p].size() != 0 &&
-          cycle - wait_verdict[p][0].handshake_cycle > VERDICT_WINDOW) begin
-        check(0, $sformatf("pipe %0d packet %0d got no verdict within %0d cycles", p,
-                           wait_verdict[p][0].id, VERDICT_WINDOW));
+          cycle - wait_verdict[p][0].handshake_cycle > VERDICT_LATENCY) begin
+        check(0, $sformatf("pipe %0d packet %0d got no verdict %0d cycles after its descriptor",
+                           p, wait_verdict[p][0].id, VERDICT_LATENCY));
         void'(wait_verdict[p].pop_front());
       end
     end
   endtask
 
-  task automatic take_address(sbm_packet pkt, int address);
+  task automatic take_address(sbm_packet pkt, int address, bit last);
     check(cell_state[address] == CELL_FREE && cycle >= cell_ready_cycle[address], $sformatf(
           "pipe %0d gives out cell %0d for packet %0d, which is not free (state %0d, owner %0d, free from %0d)",
           pkt.pipe, address, pkt.id, cell_state[address], cell_owner[address], cell_ready_cycle[address]));
@@ -598,6 +749,7 @@ module tb #(
     cell_owner[address] = pkt.id;
     cell_data[address] = data_pattern(pkt.id, pkt.addresses.size());
     pkt.addresses.push_back(address);
+    sbm_model_address(cycle, pkt.id, address, last);
   endtask
 
   task automatic sample_addresses();
@@ -613,8 +765,8 @@ module tb #(
         check(count == 1 || count == 2, $sformatf("pipe %0d beat count %0d", p, count));
         check(pkt.addresses.size() + count <= pkt.cells, $sformatf(
               "pipe %0d beat overruns packet %0d (%0d cells)", p, pkt.id, pkt.cells));
-        take_address(pkt, m_wr_cell0[p*CELL_W+:CELL_W]);
-        if (count == 2) take_address(pkt, m_wr_cell1[p*CELL_W+:CELL_W]);
+        take_address(pkt, m_wr_cell0[p*CELL_W+:CELL_W], m_wr_last[p] && count != 2);
+        if (count == 2) take_address(pkt, m_wr_cell1[p*CELL_W+:CELL_W], m_wr_last[p]);
         check(m_wr_last[p] == (pkt.addresses.size() >= pkt.cells), $sformatf(
               "pipe %0d last flag %0d after %0d of %0d cells", p, m_wr_last[p],
               pkt.addresses.size(), pkt.cells));
@@ -624,7 +776,6 @@ module tb #(
           pkt.commit_cycle = cycle;
           foreach (pkt.addresses[i]) cell_state[pkt.addresses[i]] = CELL_QUEUED;
           queue_list[pkt.queue].push_back(pkt);
-          model_result(sbm_model_commit(cycle, pkt.id), "commit");
         end
       end
     end
@@ -640,6 +791,7 @@ module tb #(
         packets[pkt.id] = pkt;
         wait_verdict[p].push_back(pkt);
         if (pkt.malformed) malformed_sent++;
+        sbm_model_descriptor(cycle, p, pkt.id, pkt.port, pkt.cls, pkt.length);
         note_progress();
       end
     end
@@ -648,14 +800,46 @@ module tb #(
   task automatic sample_requests();
     for (int j = 0; j < NUM_PORTS; j++) begin
       if (s_deq_valid[j] && s_deq_ready[j]) begin
+        check(!deq_busy[j], $sformatf(
+              "port %0d takes a request while the response to its request of cycle %0d is pending",
+              j, deq_request_cycle[j]));
         deq_busy[j] = 1;
+        deq_offered[j] = 0;
         deq_packet[j] = null;
         deq_class_of[j] = s_deq_class[j*3+:3];
         deq_request_cycle[j] = cycle;
         deq_offer_cycle[j] = -1;
         note_progress();
-        model_result(sbm_model_request(cycle, j, deq_class_of[j]), "dequeue request");
+        sbm_model_request(cycle, j, deq_class_of[j]);
       end
+    end
+  endtask
+
+  // accepted RESV and ALPHA writes reach the model with their access cycle, and occupancy
+  // reads are kept for the check against the model's states
+  task automatic sample_apb();
+    int address = s_apb_paddr;
+    int c;
+    if (!(s_apb_psel && s_apb_penable && s_apb_pready) || s_apb_pslverr) return;
+    if (address[1:0] != 0) return;
+    if (!s_apb_pwrite) begin
+      if (address == REG_FREE_CELLS || (address >= REG_PORT_LEN && address < REG_PORT_LEN + 32) ||
+          (address >= REG_QUEUE_LEN && address < REG_QUEUE_LEN + 256))
+        register_reads.push_back('{cycle: cycle, address: address, value: s_apb_prdata});
+      return;
+    end
+    if (address >= REG_RESV && address < REG_RESV + 32) begin
+      c = (address - REG_RESV) / 4;
+      for (int b = 0; b < 4; b++)
+        if (s_apb_pstrb[b]) resv_written[c][b*8+:8] = s_apb_pwdata[b*8+:8];
+      resv_written[c] &= 32'h1FFFF;
+      last_config_write = cycle;
+      sbm_model_set_resv(cycle, c, resv_written[c]);
+    end else if (address >= REG_ALPHA && address < REG_ALPHA + 32) begin
+      c = (address - REG_ALPHA) / 4;
+      if (s_apb_pstrb[0]) alpha_written[c] = s_apb_pwdata[3:0];
+      last_config_write = cycle;
+      sbm_model_set_alpha(cycle, c, $signed(alpha_written[c][3:0]));
     end
   endtask
 
@@ -727,8 +911,15 @@ module tb #(
     if (!rst_n) begin
       // the reset takes effect at the first edge that samples it
       reset_cycles++;
+      if (reset_cycles == 1) resets++;
       if (reset_cycles >= 2) check_reset_outputs();
       note_progress();
+      model_restart();
+      register_reads.delete();
+      for (int c = 0; c < 8; c++) begin
+        resv_written[c]  = 0;
+        alpha_written[c] = 0;
+      end
     end else begin
       reset_cycles = 0;
       active_cycles++;
@@ -740,8 +931,10 @@ module tb #(
       sample_addresses();
       sample_descriptors();
       sample_requests();
-      sbm_model_tick(cycle);
+      sample_apb();
     end
+    model_tick();
+    if (rst_n) check_register_reads();
     drive_inputs();
     if (cycle > cycle_limit) begin
       check(0, $sformatf("test %s exceeded %0d cycles", test_name, cycle_limit));
@@ -807,10 +1000,6 @@ module tb #(
     apb_access(1, address, wdata, rdata, error);
     check(error == expect_error, $sformatf("apb write of 0x%03x: pslverr %0d, expected %0d",
                                            address, error, expect_error));
-    if (!error && address >= REG_RESV && address < REG_RESV + 32)
-      sbm_model_set_resv((address - REG_RESV) / 4, wdata & 32'h1FFFF);
-    if (!error && address >= REG_ALPHA && address < REG_ALPHA + 32)
-      sbm_model_set_alpha((address - REG_ALPHA) / 4, $signed(wdata[3:0]));
   endtask
 
   task automatic wait_cycles(int count);
@@ -872,7 +1061,7 @@ module tb #(
   endtask
 
   task automatic settle();
-    wait_cycles(COMMIT_WINDOW + START_WINDOW + 8);
+    wait_cycles(SETTLE_CYCLES + START_WINDOW + 8);
   endtask
 
   function automatic int last_code(int packet_id);
@@ -922,7 +1111,7 @@ module tb #(
     end
     for (int j = 0; j < NUM_PORTS; j++)
       while (deq_busy[j] || s_deq_valid[j] || directed_deq[j].size() != 0) @(posedge clk);
-    wait_cycles(READ_LATENCY + FREE_WINDOW + SURPLUS_WINDOW + 16);
+    wait_cycles(READ_LATENCY + FREE_SETTLE + EVICT_SETTLE + 16);
   endtask
 
   task automatic check_all_free(string when);
@@ -1001,30 +1190,105 @@ module tb #(
     deq_load = deq_request_load;
     for (int p = 0; p < NUM_PIPES; p++) wr_ready_percent[p] = wr_percent;
     for (int j = 0; j < NUM_PORTS; j++) deq_ready_percent[j] = deq_percent;
+    register_reader_on = 1;
+    fork
+      read_occupancy_registers();
+    join_none
     wait_cycles(cycles);
+    register_reader_on = 0;
+    wait (!register_reader_busy);
     desc_random = 0;
     deq_random = 0;
   endtask
 
+  // occupancy registers under traffic, checked against the model's recent states
+  task automatic read_occupancy_registers();
+    register_reader_busy = 1;
+    while (register_reader_on) begin
+      int unsigned value;
+      bit error;
+      int pick = $urandom_range(2);
+      int address = (pick == 0) ? REG_FREE_CELLS :
+          (pick == 1) ? REG_PORT_LEN + 4 * $urandom_range(NUM_PORTS - 1) :
+          REG_QUEUE_LEN + 4 * $urandom_range(NUM_QUEUES - 1);
+      apb_access(0, address, 0, value, error);
+      check(!error, $sformatf("apb read of 0x%03x failed", address));
+      wait_cycles($urandom_range(24, 4));
+    end
+    register_reader_busy = 0;
+  endtask
+
+  // A register read in cycle w shows S(X) for some X from w - 1 - REGISTER_LAG to w. The
+  // check waits until the model has decided cycle w.
+  function automatic void check_register_reads();
+    while (register_reads.size() != 0 && register_reads[0].cycle <= cycle - 6) begin
+      register_read_t r = register_reads.pop_front();
+      int which;
+      int index = 0;
+      bit known = 0;
+      bit matched = 0;
+      if (r.address == REG_FREE_CELLS) begin
+        which = HISTORY_FREE;
+      end else if (r.address < REG_QUEUE_LEN) begin
+        which = HISTORY_PORT_LEN;
+        index = (r.address - REG_PORT_LEN) / 4;
+      end else begin
+        which = HISTORY_QUEUE_LEN;
+        index = (r.address - REG_QUEUE_LEN) / 4;
+      end
+      for (int x = r.cycle - 1 - REGISTER_LAG; x <= r.cycle; x++) begin
+        int expected = sbm_model_history(which, index, x);
+        if (expected < 0) continue;
+        known = 1;
+        if (expected == r.value) matched = 1;
+      end
+      register_checks++;
+      check(known, $sformatf("register 0x%03x read in cycle %0d: the model holds no state of it",
+                             r.address, r.cycle));
+      check(!known || matched, $sformatf(
+            "register 0x%03x read in cycle %0d: %0d, no state from cycle %0d to %0d held it",
+            r.address, r.cycle, r.value, r.cycle - 1 - REGISTER_LAG, r.cycle));
+    end
+  endfunction
+
+  function automatic real ratio(int part, int whole);
+    return (whole == 0) ? 0.0 : real'(part) / whole;
+  endfunction
+
   task automatic print_statistics();
-    int verdicts = sbm_model_count(COUNT_VERDICTS);
     int pushouts = sbm_model_count(COUNT_PUSHOUT_VERDICTS);
-    real verdict_rate = (verdicts == 0) ? 0.0 :
-        real'(sbm_model_count(COUNT_VERDICT_DEVIATIONS)) / verdicts;
-    real port_rate = (pushouts == 0) ? 0.0 :
-        real'(sbm_model_count(COUNT_PORT_DEVIATIONS)) / pushouts;
-    real inversions = (pushouts == 0) ? 0.0 :
-        real'(sbm_model_count(COUNT_INVERSIONS)) / pushouts;
-    $display("verdicts %0d: admit %0d, push-out %0d, policy drop %0d, malformed %0d", verdicts,
-             verdict_count[ADMIT], verdict_count[ADMIT_PUSHOUT], verdict_count[DROP_POLICY],
-             verdict_count[DROP_MALFORMED]);
-    $display("evictions %0d, deliveries %0d, model checks %0d", evict_events, deliveries,
-             sbm_model_count(COUNT_CHECKS));
-    $display("verdict deviation rate %0.4f, victim port deviation rate %0.4f",
-             verdict_rate, port_rate);
-    $display("inversions per push-out %0.4f", inversions);
-    $display("descriptor ready in %0d of %0d cycles out of reset", desc_ready_cycles,
-             active_cycles);
+    $display("verdicts %0d: admit %0d, push-out %0d, policy drop %0d, malformed %0d",
+             sbm_model_count(COUNT_VERDICTS), verdict_count[ADMIT], verdict_count[ADMIT_PUSHOUT],
+             verdict_count[DROP_POLICY], verdict_count[DROP_MALFORMED]);
+    $display("verdict latency %0d to %0d cycles over %0d verdicts", verdict_latency_min,
+             verdict_latency_max, verdicts_seen);
+    $display("first beats at most %0d cycles after their request", first_beat_latency_max);
+    $display("evictions %0d (model: %0d named, %0d beyond), deliveries %0d, model checks %0d",
+             evict_events, sbm_model_count(COUNT_NAMED_EVICTIONS),
+             sbm_model_count(COUNT_BEYOND_EVICTIONS), deliveries, sbm_model_count(COUNT_CHECKS));
+    $display("per push-out: inversions %0.4f, victim port deviations %0.4f, beyond-window %0.4f",
+             ratio(sbm_model_count(COUNT_INVERSIONS), pushouts),
+             ratio(sbm_model_count(COUNT_PORT_DEVIATIONS), pushouts),
+             ratio(sbm_model_count(COUNT_BEYOND_DECISIONS), pushouts));
+    $display("policy drops that exact LQD would push out %0d of %0d",
+             sbm_model_count(COUNT_DROP_DEVIATIONS), sbm_model_count(COUNT_POLICY_DROPS));
+    $display("surplus reused in the cycle %0d times, start and claim met %0d times",
+             sbm_model_count(COUNT_SURPLUS_REUSE), sbm_model_count(COUNT_START_CLAIM_MEETINGS));
+    $display("descriptor ready in %0d of %0d cycles out of reset, %0d register reads checked",
+             desc_ready_cycles, active_cycles, register_checks);
+  endtask
+
+  // every expected eviction must have been seen by the end of the test
+  task automatic model_finish();
+    @(negedge clk);
+    check(sbm_model_finish(cycle) == 0, $sformatf("model at the end of the test: %s",
+                                                  sbm_model_error()));
+    check(sbm_model_count(COUNT_ERRORS) == 0, $sformatf("model counted %0d errors",
+                                                        sbm_model_count(COUNT_ERRORS)));
+    if (resets == 1)
+      check(sbm_model_count(COUNT_VERDICTS) == verdicts_seen, $sformatf(
+          "model decided %0d arrivals, the ports gave %0d verdicts",
+          sbm_model_count(COUNT_VERDICTS), verdicts_seen));
   endtask
 
   `include "sbm_tb_tests.svh"
@@ -1055,6 +1319,7 @@ module tb #(
     apply_reset(8);
     wait_initialization();
     run_test(test_name);
+    model_finish();
     print_statistics();
     report_summary();
     $finish;

@@ -22,7 +22,7 @@ targets:
 		else status=fail; seconds=0; detail="no result"; fi; \
 		printf '  %-8s %-34s %5ss  %s\n' "$$status" "$$name" "$$seconds" "$$detail"; \
 		[ "$$status" = pass ] || { failed=$$((failed + 1)); echo "           log $$log"; }; \
-		grep -E '^(TARGET|WINDOW) ' $$log 2>/dev/null | sed 's/^/           /' || true; \
+		grep -E '^(TARGET|WINDOW|RATIO) ' $$log 2>/dev/null | sed 's/^/           /' || true; \
 	done <$(TARGET_TABLE); \
 	echo "$$(($$(wc -l <$(TARGET_TABLE)) - failed)) runs passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
