@@ -23,3 +23,10 @@ SYNTH_MODEL_DIR := rtl/models
 
 # the platform's own list of cells kept out of synthesis
 SYNTH_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+
+# the decision loop alone at full size, registered on every input and output
+SYNTH_LOOP_TOP := sbm_admit_loop_timed
+SYNTH_LOOP_LIST := syn/loop.f
+SYNTH_LOOP_PARAMETERS := NUM_CELLS=65536
+SYNTH_LOOP_SDC := syn/loop.sdc
+SYNTH_LOOP_OUT = $(BUILD)/synth_loop

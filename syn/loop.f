@@ -1,0 +1,4 @@
++incdir+rtl
+rtl/sbm_admit_step.v
+rtl/sbm_admit_loop.v
+syn/sbm_admit_loop_timed.v
