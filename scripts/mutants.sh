@@ -39,7 +39,8 @@ unit_test() {
   fi
   case "$unit" in
     occupancy) echo unit_admit ;;
-    pushout) echo unit_dequeue ;;
+    pushout) echo unit_link_mem ;;
+    tree_pipe) echo unit_addr_tree ;;
     stats) echo unit_csr ;;
     *) awk -F '\t' '$1 != "" && $1 !~ /^#/ { print $1; exit }' dv/tests/list.tsv 2>/dev/null ;;
   esac
@@ -105,13 +106,16 @@ draw() {
       grep -v -x -F -f "$drawn" | head -n "$((count - have))" >>"$drawn"
   fi
 
-  local number=$existing file line class old new
+  # numbers continue after the highest one the unit ever had, since removed rows leave gaps
+  local highest
+  highest=$(rows | awk -F '\t' -v unit="$unit" 'index($1, unit "-") == 1 { n = substr($1, length(unit) + 2) + 0; if (n > max) max = n } END { print max + 0 }')
+  local number=$highest first=$highest file line class old new
   while IFS=$'\t' read -r file line class old new; do
     number=$((number + 1))
     printf '%s-%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$unit" "$number" "$file" "$line" "$class" "$old" "$new" "$test" >>"$TABLE"
     printf '%s-%02d  %s:%s  %s\n' "$unit" "$number" "$file" "$line" "$class"
   done < <(sort -t $'\t' -k 1,1 -k 2,2n "$drawn")
-  echo "added $((number - existing)) rows to $TABLE"
+  echo "added $((number - first)) rows to $TABLE"
 }
 
 waived_reason() {
