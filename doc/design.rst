@@ -5,196 +5,393 @@ The block is built from the units below. Each owns its state, and the
 interfaces between them are valid-ready streams, per-cycle event vectors, or
 registered state vectors read by a neighbour. Widths: ``CW = log2(NUM_CELLS)``
 for a cell, ``NW = CW + 1`` for a cell count up to ``NUM_CELLS``, ``RW`` =
-``SBM_RUN_W(CW)`` for a run entry, ``FW`` = ``SBM_FREE_W(CW)`` for a free run.
-Vectors indexed by pipe, port, lane or queue are packed as in the interface
-specification. All names and codes come from ``rtl/sbm_defs.vh``.
+``SBM_RUN_W(CW)`` for a run entry, ``FW`` = ``SBM_FREE_W(CW)`` for a free run
+``{count - 1, first cell}``. Vectors indexed by pipe, port, lane, queue or
+class are packed with index 0 in the low bits, as in the interface
+specification. All shared names, widths and codes come from
+``rtl/sbm_defs.vh``. The admission rules, the decision timing and the
+eviction rules are those of ``doc/interface.rst`` and are not repeated here.
 
 Units
 -----
 
-==================== ===================================================================
-Module               Job
-==================== ===================================================================
-``sbm_top``          Wiring and build selection (``PUSHOUT``).
-``sbm_admit``        Registers descriptors, decides four arrivals per cycle in pipe
-                     order, owns the free count ``F`` and the claim ledger, drives
-                     verdicts, admissions, claims and surplus debits.
-``sbm_occupancy``    Per-queue length and eligible counts, port sums, held-back
-                     reservation total, dequeue-start grants, ``m_queue_nonempty``.
-``sbm_free_cells``   Chunk list, per-chunk free masks, per-queue open chunks,
-                     allocation of cells, frees by run, initialization sweep.
-``sbm_addr_tree``    Per-pipe allocation requests, address FIFOs and the write
-                     sequencer that drives ``m_wr``.
-``sbm_link_mem``     Run entries, packet records, per-queue head and tail runs,
-                     commit splicing, detach of started packets, eviction walks.
-``sbm_pushout``      Chooses queues with outstanding claims, retires evicted
-                     packets, reports them, frees their cells.
-``sbm_dequeue``      Eight egress ports: start, walk, beats, free after
-                     ``READ_LATENCY``.
-``sbm_csr``          APB4 registers, reservations, alphas, error status, interrupt.
-``sbm_stats``        Per-queue admission, drop and push-out counters.
-``sbm_fifo``         Flop FIFO.
-``sbm_ram_sp``       Single-port RAM wrapper (one access per cycle, read latency 1).
-``sbm_ram_1r1w``     One-read one-write RAM wrapper (read latency 1).
-==================== ===================================================================
+========================= ==============================================================
+Module                    Job
+========================= ==============================================================
+``sbm_top``               Wiring and build selection (``PUSHOUT``).
+``sbm_admit``             Descriptor and precompute registers, the free budget ``F``,
+                          dequeue credits and straddler surplus, verdicts, admissions,
+                          claim records and statistics.
+``sbm_admit_loop``        The decisions of one cycle: applies the starts, then decides
+                          the four arrivals in pipe order.
+``sbm_admit_step``        One exact decision: offers, victim port and class, named
+                          packets and beyond-window cells, surplus.
+``sbm_occupancy``         The state ``S(X)``: queue and port lengths, eligible counts,
+                          windows, claimed regions, commit counts, named packets not
+                          yet reported, held-back reservation total, start grants,
+                          ``m_queue_nonempty``.
+``sbm_free_cells``        Free sources, 16 banks of chunk masks and chunk lists, ready
+                          buffer, initialization sweep.
+``sbm_free_cells_bank``   One bank: mask entries, its chunk list, one operation a cycle.
+``sbm_free_cells_alloc``  Open chunks of the 64 queues and the grants to the pipes.
+``sbm_addr_tree``         Four ``sbm_tree_pipe`` instances and ``tree_afull``.
+``sbm_tree_pipe``         One pipe: admitted packets, allocation requests, address
+                          slots and ``m_wr`` beats.
+``sbm_link_mem``          Append FIFOs, commit tickets, the link RAM and its arbiter.
+``sbm_link_builder``      Forms the runs of one pipe's packets and writes their entries.
+``sbm_link_commit``       Splices finished packets into their queues in ticket order.
+``sbm_link_queues``       Per-queue head and tail records, the record RAM, head advance
+                          after a start, unlink of an evicted span.
+``sbm_link_walk``         The eviction walk of one class of one claim.
+``sbm_link_arbiter``      Rotating-priority arbiter.
+``sbm_pushout``           Claim record FIFO, walk commands, eviction events and
+                          reports, frees of evicted runs.
+``sbm_dequeue``           Eight ``sbm_dequeue_port`` instances.
+``sbm_dequeue_port``      One egress port: request, start, beats, frees after
+                          ``READ_LATENCY``.
+``sbm_csr``               APB4 registers, reservations, alphas, error status, interrupt.
+``sbm_stats``             Per-queue admission, drop and push-out counters.
+``sbm_fifo``              Flop FIFO.
+``sbm_ram_sp``            Single-port RAM wrapper (one access per cycle, read latency 1).
+``sbm_ram_1r1w``          One-read one-write RAM wrapper (read latency 1).
+========================= ==============================================================
 
 Cells, chunks and runs
 ----------------------
 
 A chunk is four aligned cells. A run is one to four contiguous cells of one
-packet inside one chunk, named by its first cell. Runs never hold cells of two
-packets. The run entry format allows it (the end-of-packet mask has four
-bits), but the present RTL closes a run at every packet end.
+packet inside one chunk, named by its first cell. A run never holds cells of
+two packets.
 
 A run entry is ``{prev2, prev, next, eop_mask, count - 1}`` (54 bits at full
-size) and is stored in the link RAM under the run's first cell. ``eop_mask``
-marks the last cell of a packet within the run. A packet record
-``{last_run, length}`` is stored in the packet RAM under the packet's first
-cell.
+size) and is stored in the link RAM under the run's first cell. Run entries
+link only the runs of one packet. The entry of a packet's last run is never
+written, because its first cell and count travel in the packet record. Only
+``next`` and ``count`` are read, and ``eop_mask`` is always zero.
 
-Each queue is a doubly linked list of runs. Its head run and tail run are
-held in per-queue registers. A run's entry is in the link RAM whenever the run
-has a successor in its queue or in its in-flight packet. The tail run's entry
-is written when the next run is linked after it.
+A packet record is stored in the record RAM under the packet's first cell:
 
-Started packets leave the queue
--------------------------------
+====================== ======== ==================================================
+Field                  Width    Meaning
+====================== ======== ==================================================
+``seq``                16       Commit number of the packet in its queue.
+``prev``               CW       First cell of the next older packet of the queue.
+``next``               CW       First cell of the next newer packet of the queue.
+``second``             CW       First cell of the packet's second run.
+``last``               CW       First cell of the packet's last run.
+``first_count``        2        Count - 1 of the first run.
+``last_count``         2        Count - 1 of the last run.
+``length``             14       Length in bytes.
+====================== ======== ==================================================
 
-When a dequeue starts, the head packet is detached from its queue: the queue's
-head moves to the first run after the packet's last run, found through the
-packet record. The dequeue port then owns the packet's runs privately and
-walks them through their ``next`` pointers, which it reads before any cell of
-the run is freed. The head register therefore never describes a run whose
-cells have been freed, and an address held by a queue register or walked by
-an eviction is always a live cell. A pointer that names a freed cell is never
-followed.
+The record is 98 bits at 65,536 cells.
 
-Per-queue lock
---------------
+Queues of packets
+-----------------
 
-Detach, eviction of one packet and commit splicing all change a queue's head
-and tail. The link memory runs at most one of them on a queue at a time. A
-commit to a queue waits while a detach or one packet's eviction walk holds the
-queue, and an eviction walk or a detach waits for a splice in progress. The
-lock is released at every packet boundary, so a stream of claims on one queue
-never holds its commits for longer than one packet's walk.
+Each queue is a doubly linked list of packets, linked through the ``prev``
+and ``next`` fields of their records. The records of the head and tail
+packets are held in per-queue registers, and every other record is in the
+RAM. The link memory presents the head packet's first cell, length, cells
+and first, second and last runs to occupancy and to the dequeue ports.
 
-Interfaces
-----------
+A start granted in cycle ``g`` removes the head packet from the list. The
+dequeue port captures the head registers in ``g`` and from then on owns the
+packet's runs. It reads the interior runs' entries through ``dq_read_*`` and
+takes the first and last runs from the captured registers. The head is
+advanced from the record of the next packet, which comes from the tail
+registers when that packet is the tail and from the record RAM otherwise,
+so the queue's ``lm_head_valid`` is low for one or two cycles from
+``g + 1``.
 
-Admission to occupancy, pushout and tree
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+An eviction walk removes a span of adjacent packets from the middle or the
+top of the list and links the packet below the span to the one above it in
+a single unlink.
 
-A descriptor accepted in cycle ``t`` is decided in cycle ``t + 1`` from the
-registered state of occupancy and the admission's own registers, after the
-dequeue starts and eviction reports of cycle ``t + 1`` are applied. The
-decision outputs are combinational in ``t + 1`` and are registered by their
-receivers at the end of ``t + 1``, so the next cycle's decisions see them.
-The verdict is registered and appears in ``t + 2``.
+Ordering on a queue
+-------------------
 
-======================== ======= ================= ==============================
+There is no per-queue lock. The rules below keep commits, starts and walks
+on one queue consistent.
+
+* Commits are spliced in ticket order. Packet ends take a ticket in the
+  cycle of their last ``m_wr`` handshake, in pipe order within a cycle, and
+  a splice waits for no walk.
+* A walk starts only when every packet of the queue committed before its
+  claim (commit number below the claim's ``S``) is spliced and no start is
+  pending on the queue. While the walk runs, ``po_queue_busy`` holds the
+  queue's ``lm_head_valid`` low, so no start is granted on it.
+* When the head is a named packet that is not yet unlinked, occupancy
+  neither grants nor answers empty (see Occupancy).
+* A splice in the cycle of an unlink is applied after it, and takes the new
+  tail from the registers that the unlink leaves. A walk keeps a flag when
+  its newest evicted packet is the tail, because the cells of that packet
+  may be freed and reused by a new tail before the unlink.
+
+Decision pipeline
+-----------------
+
+================ ==================================================================
+Cycle            Work
+================ ==================================================================
+``t``            Descriptor handshake.
+``t + 1``        Cells, malformed check and held-back reservations of each
+                 descriptor, registered.
+``t + 2``        Decision cycle ``X``. The loop reads ``S(X - 1)`` from occupancy
+                 and ``F`` from admission, applies the starts of ``X``, decides
+                 the four arrivals and presents the new state on ``dec_*``.
+                 Occupancy adds commits and reports and registers ``S(X)``.
+``t + 3``        ``adm_*`` admissions to the address tree, ``adm_stat_*``.
+``t + 4``        Verdict and claim records.
+================ ==================================================================
+
+``s_desc_ready`` is registered from ``init_done``, ``tree_afull`` and
+``po_claim_afull`` of the cycle before.
+
+Admission
+~~~~~~~~~
+
+======================== ======= ================= ==================================
 Signal                   Dir     Width             Meaning
-======================== ======= ================= ==============================
-``adm_valid``            admit>  4                 Arrival admitted (either code).
-``adm_queue``            admit>  4x6               Its queue.
-``adm_cells``            admit>  4x7               Its cells ``n``.
-``adm_length``           admit>  4x14              Its length in bytes.
-``adm_claim_valid``      admit>  4                 Arrival made claims.
+======================== ======= ================= ==================================
+``occ_queue_len``        >admit  64xNW             ``len(q)`` of ``S(X - 1)``.
+``occ_queue_elig``       >admit  64xNW             ``elig(q)`` of ``S(X - 1)``.
+``occ_port_len``         >admit  8xNW              ``plen(p)`` of ``S(X - 1)``.
+``occ_window_cells``     >admit  64x16x7           Window entry sizes, entry 0 newest.
+``occ_window_first``     >admit  64x16xCW          Window entry first cells.
+``occ_window_count``     >admit  64x5              Window entries, 0 to 16.
+``occ_beyond_open``      >admit  64                ``X(q) > 0``.
+``occ_commit_seq``       >admit  64x16             ``commit_seq(q)``.
+``occ_start_valid``      >admit  8                 Start granted in ``X``.
+``occ_start_queue``      >admit  8x6
+``occ_start_cells``      >admit  8x7
+``occ_start_window``     >admit  8                 The started packet is the bottom
+                                                   window entry.
+``occ_resv_total``       >admit  NW                ``U`` for the decisions of the next
+                                                   cycle.
+``occ_resv_own``         >admit  64xNW             Each queue's unused reservation.
+``po_report_valid``      >admit  4                 Eviction report.
+``po_report_beyond``     >admit  4                 Evicted for beyond-window cells.
+``po_report_surplus``    >admit  4x7               Straddler surplus.
+``po_claim_afull``       >admit  1                 Claim records near full.
+``tree_afull``           >admit  1                 Tree request queues near full.
+``dec_free``             admit>  NW                ``F`` after the starts and decisions
+                                                   of ``X``, combinational.
+``dec_queue_len``        admit>  64xNW             ``len`` after ``X``, combinational.
+``dec_queue_elig``       admit>  64xNW             ``elig`` after ``X``.
+``dec_port_len``         admit>  8xNW              ``plen`` after ``X``.
+``dec_window_pops``      admit>  64x5              Entries popped from each window.
+``dec_region_open``      admit>  64                A claim of ``X`` opened a region.
+``dec_region_cells``     admit>  64x7              Its beyond cells.
+``dec_claim_valid``      admit>  4                 Push-out decisions of ``X``.
+``dec_claim_port``       admit>  4x3
+``dec_claim_taken``      admit>  4x8x8             Cells taken per class.
+``adm_valid``            admit>  4                 Admitted packet, ``t + 3``.
+``adm_queue``            admit>  4x6
+``adm_cells``            admit>  4x7
+``adm_length``           admit>  4x14
+``adm_claim_valid``      admit>  4                 Claim record, ``t + 4``.
 ``adm_claim_port``       admit>  4x3               Victim port.
-``adm_claim_take``       admit>  4x8x7             Cells taken per class.
-``adm_surplus_valid``    admit>  4                 Surplus debit per report lane.
-``adm_surplus_queue``    admit>  4x6
-``adm_surplus_cells``    admit>  4x7
-``adm_claim_pending``    admit>  64                ``claim(q) > 0``, registered.
-``adm_free_count``       admit>  NW                ``F``, registered.
-``adm_stat_valid``       admit>  4                 Any verdict this cycle.
+``adm_claim_named``      admit>  4x8x5             Named packets per class, 0 to 16.
+``adm_claim_beyond``     admit>  4x8x7             Beyond-window cells per class.
+``adm_claim_first``      admit>  4x8xCW            First cell of the newest named
+                                                   packet of the class.
+``adm_claim_seq``        admit>  4x8x16            ``S`` of the class's queue.
+``adm_free_count``       admit>  NW                ``F`` of ``S(X - 1)``, registered.
+``adm_stat_valid``       admit>  4                 Decided descriptor, ``t + 3``.
 ``adm_stat_queue``       admit>  4x6
 ``adm_stat_code``        admit>  4x3
-``tree_afull``           >admit  1                 Request FIFOs too full for 8 more.
-======================== ======= ================= ==============================
+======================== ======= ================= ==================================
 
-Admission keeps ``F`` and ``claim(q)``. An eviction report of ``c`` cells on
-``q`` computes ``use = min(c, claim(q))`` from the registered ledger,
-lowers the ledger and emits the surplus ``c - use`` on the same lane in the
-same cycle. The surplus is credited to ``F`` when its cells come back: admission
-adds the report's ``use`` to a pending-claimed counter, and each cell that the
-free-cell manager credits from eviction frees first pays that counter down and
-otherwise goes to ``F``. Cells credited from dequeue frees go to ``F``
-directly.
+``dec_free`` and ``dec_claim_*`` have no reader in the block. The
+decision-path testbenches observe them.
+
+Admission holds ``F``. Non-empty ``m_deq`` beat handshakes are counted per
+cycle and pass through a delay line so that each adds one cell to the budget
+of decision cycle ``h + READ_LATENCY + 2``. The surplus of a beyond report
+in cycle ``e`` counts from decision cycle ``e + 2``. The surplus of named packets is never
+reported, because the loop adds it to ``F`` in the decision that names them.
+The reservation and alpha registers are registered once inside admission, so
+a write is used from decision cycle ``w + 2``.
+
+The loop first applies the starts of the cycle to the lengths, the eligible
+counts and the windows, then runs four ``sbm_admit_step`` instances in
+series, each on the state left by the one before. Before the first step it
+forms the window sums from the top with a four-level adder tree, saturated
+copies of the counts for the narrow compares, and each arrival's free budget
+and port lengths relative to the cycle's first state. A step computes the
+offers and whole-packet gains of every class of every port before the victim
+is known, picks the victim port from pairwise port leads and the changes
+made earlier in the cycle (ties to the lower index), picks the classes of
+the victim port, and stops each class at the first window entry that covers
+its offer or the rest of the deficit. The running total at that entry less
+the deficit is the surplus of the class that finishes the claim. In the
+threshold build the step compares full-width counts against the Dynamic
+Threshold and the windows, regions and claims are constant zero.
 
 Occupancy
 ~~~~~~~~~
 
-======================== ======= ================= ==============================
-``occ_queue_len``        occ>    64xNW             ``len(q)``, registered.
-``occ_queue_elig``       occ>    64xNW             ``elig(q)``, registered.
-``occ_port_len``         occ>    8xNW              ``plen(p)``, registered.
-``occ_resv_unused``      occ>    NW                ``U``, registered, may lag.
-``occ_start_valid``      occ>    8                 Start granted this cycle.
-``occ_start_queue``      occ>    8x6
-``occ_start_cells``      occ>    8x7
-``dq_start_req``         >occ    8                 Port asks to start.
+======================== ======= ================= ==================================
+Signal                   Dir     Width             Meaning
+======================== ======= ================= ==================================
+``dec_*``                >occ    as above          The state after the decisions of
+                                                   ``X``.
+``tr_append_valid``      >occ    4                 ``m_wr`` handshake.
+``tr_append_last``       >occ    4                 Last beat of a packet: a commit.
+``tr_append_queue``      >occ    4x6
+``tr_append_length``     >occ    4x14
+``tr_append_cell0``      >occ    4xCW              Cell 0 of the beat. On a packet's
+                                                   first beat, its first cell.
+``po_report_valid``      >occ    4                 Eviction report.
+``po_report_queue``      >occ    4x6
+``po_report_beyond``     >occ    4
+``po_report_covered``    >occ    4x7               Beyond cells the packet covers.
+``po_report_surplus``    >occ    4x7
+``lm_head_valid``        >occ    64                Head registers hold a packet that
+                                                   may be shown.
+``lm_head_cells``        >occ    64x7              Cells of the head packet.
+``dq_start_req``         >occ    8                 Port asks to start, held until
+                                                   answered.
 ``dq_start_class``       >occ    8x3
-``occ_start_grant``      occ>    8                 Combinational answer.
-``lm_head_valid``        >occ    64                Queue has a committed packet.
-``lm_head_cells``        >occ    64x7              Cells of its head packet.
-``lm_commit_valid``      >occ    4                 Packet spliced this cycle.
-``lm_commit_queue``      >occ    4x6
-``lm_commit_cells``      >occ    4x7
-======================== ======= ================= ==============================
+``occ_start_grant``      occ>    8                 Head packet starts, combinational.
+``occ_start_empty``      occ>    8                 Answer empty, combinational.
+``occ_start_*``          occ>    see admission     The grants, to admission.
+``csr_resv``             >occ    8x17              Reservation registers.
+``occ_*``                occ>    see admission     ``S(X - 1)``, registered.
+``m_queue_nonempty``     occ>    64                ``elig(q) > 0``, registered.
+======================== ======= ================= ==================================
 
-A start request of port ``j`` for class ``c`` names queue ``q = 8j + c`` and
-is granted in the same cycle when ``lm_head_valid[q]`` is set and
-``lm_head_cells[q] <= elig(q)``. A denied request is answered empty by the
-dequeue unit. The grant does not subtract a surplus reported in the same
-cycle. A surplus is non-zero only when the reported packet covers every
-outstanding claim of its queue, so the stale count can only let a packet
-start that no claim needs. Per cycle and queue, occupancy applies
-``len += admitted - taken - started - surplus`` and
-``elig += committed - taken - started - surplus``. ``m_queue_nonempty`` is the
-grant condition, registered. The link memory updates ``lm_head_valid`` and
-``lm_head_cells`` in the cycle it raises ``lm_commit_valid`` for a splice into
-an empty queue, so the two never disagree.
+Occupancy registers ``S(X)`` from the loop's ``dec_*`` outputs plus the commits
+seen on ``tr_append_*`` in ``X - 1`` and the beyond reports of ``X - 1``. The
+loop's outputs already hold the claims and starts of ``X``. Per queue it keeps
+the window of up to 16 entries ``{first cell, cells}``, the beyond cells not
+yet covered ``X(q)``, the cells below the claimed region and ``commit_seq``.
+A commit pushes its packet on top of the window, after the cycle's pops, and
+a seventeenth entry falls off the bottom. A beyond report lowers ``X(q)`` by
+its covered cells, and its surplus lowers ``len``, ``elig``, ``plen`` and the
+cells below the region.
+
+A start request of port ``j`` for class ``c`` names queue ``q = 8j + c`` and is
+decided on the registered state. It is answered empty when ``elig(q)`` is
+zero, or when a region is open and the shown head packet has more cells than
+lie below it. Otherwise it is granted when ``lm_head_valid[q]`` is set and
+the head is not a named packet, and in every other case the request waits.
+
+Occupancy tells a named head from counts alone. Each queue has four batches,
+one per decision cycle with named packets, and each batch holds the number of
+its packets not yet reported and the eligible cells below the oldest of
+them. The head is named when the oldest batch is not empty and no eligible
+cell lies below it. A named report retires packets from the oldest batch,
+and a start or a straddler surplus lowers the cells below. When all four
+batches are in use, new named packets join the newest batch, which can only
+delay a start.
+
+The held-back reservation total ``U`` and each queue's unused reservation are
+pipelined: in cycle ``k`` they hold the values for the decisions of ``k + 1``,
+formed from ``len`` of ``S(k - 3)`` and the reservations in use then.
 
 Free-cell manager
 ~~~~~~~~~~~~~~~~~
 
-======================== ======= ================= ==============================
+======================== ======= ================= ==================================
+Signal                   Dir     Width             Meaning
+======================== ======= ================= ==================================
 ``init_done``            fc>     1                 Sweep finished.
-``tr_alloc_req``         >fc     4                 Pipe wants one cell.
-``tr_alloc_queue``       >fc     4x6               For this queue.
-``fc_alloc_grant``       fc>     4                 Request taken this cycle.
-``fc_alloc_valid``       fc>     4                 Cell delivered, three cycles after
-                                                   the grant.
-``fc_alloc_cell``        fc>     4xCW
+``tr_alloc_count``       >fc     4x2               Cells pipe ``p`` asks for, 0 to 2,
+                                                   all for its head packet.
+``tr_alloc_queue``       >fc     4x6               Queue of that packet.
+``fc_alloc_grant``       fc>     4x2               Cells granted to the pipe in the
+                                                   same cycle, 0 to the request.
+``fc_alloc_valid``       fc>     8                 Bit ``2p + s``: slot ``s`` of pipe
+                                                   ``p`` carries a cell, two cycles
+                                                   after the grant.
+``fc_alloc_cell``        fc>     8xCW              Cell of slot ``2p + s``.
 ``dq_free_valid``        >fc     8                 Free run from a dequeue port.
 ``dq_free_run``          >fc     8xFW
-``fc_dq_free_ready``     fc>     8
+``fc_dq_free_ready``     fc>     8                 Registered, may be high without
+                                                   valid.
 ``po_free_valid``        >fc     1                 Free run from the push-out engine.
 ``po_free_run``          >fc     FW
-``fc_po_free_ready``     fc>     1
-``fc_credit_dequeue``    fc>     5                 Cells merged this cycle, dequeue.
-``fc_credit_evict``      fc>     5                 Cells merged this cycle, eviction.
-``fc_free_cells``        fc>     NW                Physically free cells.
-======================== ======= ================= ==============================
+``fc_po_free_ready``     fc>     1                 Registered.
+``fc_free_cells``        fc>     NW                Free cells in the masks, the ready
+                                                   buffer and the open chunks.
+======================== ======= ================= ==================================
 
-An allocation is granted only when a cell is physically available: first the
-queue's own open chunk, then a chunk popped from the list (all of its free
-cells become the queue's open chunk), then the open chunk of another queue.
-Frees merge into the chunk's mask, and a chunk whose merged mask turns
-non-empty while unlisted is listed. Mask writes still in the read-modify-write
-pipeline are forwarded to later reads.
+The chunks are spread over 16 banks by the low four bits of the chunk
+number. Each bank holds an entry ``{listed, mask}`` per chunk in a one-read
+one-write RAM and a list of its listed chunks in a second RAM, kept as a ring
+with head, tail and count registers. A bank performs one operation per cycle:
+a pop, a pop with frees of the same chunk merged into it, or the merged frees
+of one chunk. The operation reads the entry in its first stage and writes the
+merged entry in its second. The RAM returns the old contents when a location
+is read and written in the same cycle, so the entry written in the cycle
+before is forwarded to the second stage. A free that makes the mask of an
+unlisted chunk non-empty lists the chunk, and a pop clears the entry, so a
+chunk is listed at most once.
+
+Each of the nine free sources has a two-entry buffer, so its ready comes from
+a register. The buffer heads are taken in rotating order. The first head of a
+bank wins it, and later heads join only when they name the same chunk. A head
+for a bank whose pop is in its operation stage joins only when it names the
+popped chunk, and its cells then leave with the pop.
+
+Pops feed a ready buffer of 32 chunks with their masks. The banks form four
+groups of four, and each group pops at most one bank per cycle in rotating
+order. Pops are issued only while the buffer has room for four more beyond
+its entries and the pops in flight. A pop reads its list in cycle ``A``, is
+the bank operation of cycle ``A + 2`` and enters the buffer at the end of
+cycle ``A + 4``.
+
+The four pipes are served in rotating order, two cells each. A pipe takes
+cells first from the open chunk of its queue, then from the next ready chunk,
+whose remaining free cells become the queue's open chunk. When no chunk is
+listed or in flight, a pipe may take the open-chunk cells of another queue,
+the lowest-numbered queue with open-chunk cells, found one cycle early and
+checked again at use. That donor is left alone when it requests cells in the
+same cycle, and one donor is used per cycle. A grant may be partial, and a
+pipe that gets nothing asks again in the next cycle. Open-chunk updates are
+written one cycle late from pending registers, which the lookups of the next
+cycle read in place of the open-chunk registers.
+
+The sweep writes every entry with a full mask and lists every chunk, one
+entry per bank per cycle in all banks at once, so it takes ``NUM_CELLS / 64``
+cycles. Nothing is granted or accepted before ``init_done``. From then on
+``fc_free_cells(t + 1) = fc_free_cells(t) + merged(t - 2) - granted(t - 1)``,
+where ``merged`` counts the cells of the frees merged into the banks in a
+cycle and ``granted`` the cells granted. Nothing in the block reads
+``fc_free_cells``, and the free-cell unit testbench checks it.
+
+``unit_free_cells`` measures the rates at 4,096 cells:
+
+=============================================== ============================
+Case                                            Cells per cycle
+=============================================== ============================
+Allocation, a queue per pipe                    8.00
+Allocation, one queue on every pipe             8.00
+Frees of whole chunks from nine sources         26.6
+Allocation with one free cell in every chunk    4.00
+Sustained, whole-chunk frees                    8.00 allocated, 8.00 freed
+Sustained, random runs freed                    8.00 allocated, 8.02 freed
+=============================================== ============================
+
+Frees fall short of 36 cells per cycle when runs of different chunks meet in
+one bank. When every free chunk holds a single cell, allocation is limited by
+the four ready entries that can be taken in a cycle. A pipe that waits for
+cells has no priority over the others.
 
 Address tree
 ~~~~~~~~~~~~
 
-The tree queues each admitted packet's ``{queue, cells, length}`` on its pipe,
-asks the free-cell manager for one cell at a time for the packet at the head of
-the pipe, and forms ``m_wr`` beats of one or two cells of that packet. It
-drives ``m_wr_valid`` only while ``lm_append_ready`` of the pipe is high; only
-the tree's own appends lower it.
-
-======================== ======= ================= ==============================
+======================== ======= ================= ==================================
+Signal                   Dir     Width             Meaning
+======================== ======= ================= ==================================
+``adm_valid``            >tree   4                 Admitted packet on the pipe.
+``adm_queue``            >tree   4x6
+``adm_cells``            >tree   4x7
+``adm_length``           >tree   4x14
+``tree_afull``           tree>   1                 A request queue holds more than 11
+                                                   packets, registered.
 ``lm_append_ready``      >tree   4                 Link memory can take one beat.
 ``tr_append_valid``      tree>   4                 ``m_wr`` handshake this cycle.
 ``tr_append_count``      tree>   4x2
@@ -203,73 +400,181 @@ the tree's own appends lower it.
 ``tr_append_last``       tree>   4
 ``tr_append_queue``      tree>   4x6
 ``tr_append_length``     tree>   4x14
-======================== ======= ================= ==============================
+======================== ======= ================= ==================================
+
+Each pipe queues its admitted packets, up to 16, and asks the free-cell
+manager for the cells of the packet at the head, two per cycle while the
+packet needs two and its 16-entry address queue has room. A request never
+falls and its queue never changes without a grant. A grant reserves address
+slots in grant order and marks the packet's last cell, and the cells fill
+the slots when they arrive two cycles later. The first grant of a packet
+also queues its queue number and length, up to eight packets, for the
+appends. ``tree_afull`` leaves room for the ``VERDICT_LATENCY + 1`` cycles of
+admissions that still arrive after it rises.
+
+Beats are formed at the head of the address queue. A beat carries two cells
+when two are present and the first is not the last cell of its packet, and
+one cell otherwise. ``m_wr_valid`` is driven only while ``lm_append_ready``
+of the pipe is high, and only the tree's own appends lower it. The append
+signals repeat the beat in its handshake cycle. ``unit_addr_tree`` measures
+1.94 cells per pipe per cycle on ``m_wr`` at full rate, with 95.5 % of the
+beats carrying two cells.
 
 Link memory
 ~~~~~~~~~~~
 
-======================== ======= ================= ==============================
-``dq_detach_valid``      >lm     8                 Port detaches its queue's head packet.
-``lm_detach_done``       lm>     8                 Detach finished (one cycle).
-``lm_detach_length``     lm>     14                Shared by the eight ports.
-``lm_detach_first``      lm>     RW                Entry of the first run.
-``lm_detach_first_cell`` lm>     CW
-``lm_detach_last_cell``  lm>     CW                First cell of the last run.
-``lm_detach_last``       lm>     RW                Entry of the last run.
-``dq_read_valid``        >lm     8                 Port reads a run entry.
-``dq_read_addr``         >lm     8xCW
-``lm_read_ready``        lm>     8
-``lm_read_valid``        lm>     8                 Entry returned.
-``lm_read_data``         lm>     8xRW
-``po_evict_valid``       >lm     1                 Evict the tail packet of a queue.
-``po_evict_queue``       >lm     6
-``lm_evict_ready``       lm>     1
-``lm_evict_run_valid``   lm>     1                 One run of the packet, tail first.
-``lm_evict_run``         lm>     FW                ``{count - 1, first cell}``.
-``lm_evict_run_first``   lm>     1                 This run starts the packet;
-                                                   the packet is unlinked.
-``lm_evict_cells``       lm>     7                 Packet cells, with the first run.
-======================== ======= ================= ==============================
+============================ ======= ============= ==================================
+Signal                       Dir     Width         Meaning
+============================ ======= ============= ==================================
+``occ_start_valid``          >lm     8             Start grants of ``g``.
+``occ_start_queue``          >lm     8x6
+``po_queue_busy``            >lm     64            A walk is on the queue.
+``lm_head_valid``            lm>     64            The queue holds a packet, no start
+                                                   is being applied and no walk is
+                                                   on it.
+``lm_head_cells``            lm>     64x7          Head packet, registered.
+``lm_head_first_cell``       lm>     64xCW
+``lm_head_length``           lm>     64x14
+``lm_head_first_count``      lm>     64x2          Count - 1 of its first run.
+``lm_head_second_cell``      lm>     64xCW         First cell of its second run.
+``lm_head_last_cell``        lm>     64xCW         First cell of its last run.
+``lm_head_last_count``       lm>     64x2          Count - 1 of its last run.
+``dq_read_valid``            >lm     8             Port reads a run entry.
+``dq_read_addr``             >lm     8xCW
+``lm_read_ready``            lm>     8
+``lm_read_valid``            lm>     8             Entry returned.
+``lm_read_data``             lm>     8xRW
+``po_walk_valid``            >lm     1             Walk command, held until ready.
+``lm_walk_ready``            lm>     1
+``po_walk_queue``            >lm     6
+``po_walk_named``            >lm     5             Named packets, 0 to 16.
+``po_walk_beyond``           >lm     7             Beyond-window cells.
+``po_walk_first``            >lm     CW            First cell of the newest named
+                                                   packet.
+``po_walk_seq``              >lm     16            ``S`` of the claim.
+``lm_walk_done``             lm>     1             The walk's unlink is applied.
+``lm_evict_run_valid``       lm>     1             One run of the packet under
+                                                   eviction.
+``lm_evict_run``             lm>     FW            ``{count - 1, first cell}``.
+``po_evict_run_ready``       >lm     1
+``lm_evict_packet_valid``    lm>     1             Last run of the packet accepted.
+``lm_evict_packet_cell``     lm>     CW            First cell of the packet.
+``lm_evict_packet_cells``    lm>     7             Cells of the packet.
+============================ ======= ============= ==================================
 
-The link RAM and the packet RAM each have one port in the present design.
-The commit, eviction-walk and detach engines take the link RAM in that order
-of priority, and they alternate with the run writers and dequeue readers,
-which share the other turns in round robin. A commit is therefore never
-queued behind twelve other clients, and a dequeue read waits for at most two
-rounds of them.
+The append side (``tr_append_*``, ``lm_append_ready``) is as in the address
+tree. Each pipe has an eight-beat append FIFO, and ``lm_append_ready`` is its
+not-full flag. A builder per pipe forms runs from the beats and writes the
+entries of closed runs. When a packet's last beat is handshaked, the packet
+takes a commit ticket. ``sbm_link_commit`` takes finished packets in
+ticket order, writes the entries of their first and second runs
+when these are not the last run, and then splices the packet after the tail. The
+queue registers take the new tail, and the records of the old tail and the
+new packet are queued for the record RAM. The next packet can start in the
+cycle of the previous splice.
 
-The dequeue port names its queue implicitly: port ``j`` detaches from queue
-``8j + c`` where ``c`` is the class of its granted start, given as
-``dq_detach_class`` (8x3). Only one detach is in progress at a time.
+The link RAM has one port (``sbm_ram_sp``). The commit engine, then the walk,
+take it first. The four run builders and eight dequeue readers share the
+other turns in rotating order, and a shared request wins every other round
+against a queue-state engine. The record RAM also has one port. Its writes
+are queued (up to eight) in the order predecessor, successor, old tail, and
+a read is issued only when no write is queued.
+
+A walk executes one class of one claim. When the claim names packets it
+loads the newest named packet from ``po_walk_first``. A claim with beyond
+cells only starts from the tail and reads one record per packet, passing
+over the packets committed after the claim. The walk presents each packet's
+runs, first from the record, interior ones from the link RAM, last from the
+record, and reads the record of the packet below during the runs. Named
+packets are evicted first, then whole packets below them until the beyond
+cells are covered. The span ends above the packet below it, and a single
+unlink joins that packet to the one above the span.
 
 Push-out engine
 ~~~~~~~~~~~~~~~
 
-The engine picks a queue with ``adm_claim_pending`` set, round robin, asks the
-link memory to evict its tail packet, buffers the packet's runs, then in one
-cycle drives an ``m_evict`` event and the matching report
-``po_report_valid/queue/cells`` to admission, and afterwards frees the
-buffered runs. It never picks a queue whose report has not yet reached the
-ledger. The present engine has one walk at a time and uses lane 0.
+============================ ======= ============= ==================================
+Signal                       Dir     Width         Meaning
+============================ ======= ============= ==================================
+``adm_claim_*``              >po     see admission Claim records, pushed without
+                                                   backpressure, in decision order.
+``po_claim_afull``           po>     1             Fewer than 24 of the 32 record
+                                                   entries free, from registers.
+``po_queue_busy``            po>     64            The queue is under a walk, from the
+                                                   command to its unlink.
+``po_walk_*``, ``lm_walk_*``                       See the link memory.
+``lm_evict_*``                                     See the link memory.
+``m_evict_valid``            po>     4             Eviction event, lane 0 only.
+``m_evict_queue``            po>     4x6
+``m_evict_cell``             po>     4xCW
+``m_evict_cells``            po>     4x7
+``po_report_valid``          po>     4             Report, same cycle and lane as
+                                                   the event.
+``po_report_queue``          po>     4x6
+``po_report_beyond``         po>     4             Evicted for beyond cells.
+``po_report_covered``        po>     4x7           ``min(cells, beyond cells left)``.
+``po_report_surplus``        po>     4x7           ``cells - covered`` on a beyond
+                                                   packet, 0 on a named one.
+``po_free_valid``            po>     1             Free run of an evicted packet.
+``po_free_run``              po>     FW
+``fc_po_free_ready``         >po     1
+============================ ======= ============= ==================================
 
-The full-rate engine must sustain the claims of one hot queue as well as of
-several. When one queue of one-cell runs is the victim of every arrival of
-129 bytes on four pipes, its claims need 3.36 cells per cycle, and with
-64-byte arrivals 2.98 evicted packets per cycle. One lane serving a queue must
-therefore retire up to four packets per cycle and read enough back pointers
-per run to reach them after bank conflicts.
+Claim records enter a 32-entry FIFO, up to four per cycle in pipe order. A
+record is pushed four cycles after its descriptor's handshake and
+``s_desc_ready`` is registered from ``po_claim_afull``, so the flag leaves
+room for six cycles of four records. The engine takes the classes of the
+head record from the lowest up and gives each class with named packets or
+beyond cells to the link memory as one walk. One walk runs at a time. The
+runs of the packet under eviction are kept in a 128-run buffer. The event
+and the report are registered one cycle after ``lm_evict_packet_valid``, and
+the packet's runs are then released to the free-cell manager.
 
 Dequeue unit
 ~~~~~~~~~~~~
 
-A port takes a request, asks occupancy to start, answers empty on a denial,
-otherwise detaches the head packet and presents one beat per cycle. It reads
-the next run's entry before the current run's cells are freed. Each run piece
-is freed once its last cell's handshake is ``READ_LATENCY`` cycles old.
+======================== ======= ================= ==================================
+Signal                   Dir     Width             Meaning
+======================== ======= ================= ==================================
+``dq_start_req``         dq>     8                 Registered, from ``s + 2`` until
+                                                   answered.
+``dq_start_class``       dq>     8x3
+``occ_start_grant``      >dq     8                 Start granted in ``g``.
+``occ_start_empty``      >dq     8                 Answer empty in ``g``.
+``lm_head_*``            >dq     see link memory   Captured in ``g``.
+``dq_read_*``            dq>     see link memory   Interior run entries.
+``dq_free_valid``        dq>     8                 Free run.
+``dq_free_run``          dq>     8xFW
+``fc_dq_free_ready``     >dq     8
+======================== ======= ================= ==================================
+
+A port takes a request ``s`` only when its free queue has room for the run of
+the first beat, raises ``dq_start_req`` from ``s + 2`` and holds it until the
+answer in ``g``. The first beat, a packet's or an empty one, is valid in
+exactly ``g + 2``. Later beats follow one per cycle under ``m_deq_ready``.
+The entry of the run after the one being presented is read ahead, from the
+second run on, and the last run comes from the captured head registers. A
+run piece is freed once its last cell's handshake is ``READ_LATENCY`` cycles
+old.
+
+Not built
+---------
+
+The following parts of the architecture are not in this build.
+
+* Four push-out lanes. One walk runs at a time and every event uses lane 0.
+* Window refill reads. A packet that falls off a window is not read back
+  into it, and stays eligible outside the window.
+* The reclaimed-cell path of the tree. Evicted cells go back to the
+  free-cell manager, and the tree takes every cell from it.
+* A banked link memory. The link RAM and the record RAM have one port each.
+* The carry-select decision loop. The loop is four chained exact decisions
+  restructured to narrow changes, and it misses the clock.
 
 Reset
 -----
 
-Every register that holds control state is reset synchronously. RAM contents
-are not reset. The free-cell manager's sweep rewrites the chunk list and the
-masks, and every run entry and packet record is written before it is read.
+Every register that holds control state is reset synchronously. RAM
+contents are not reset. The free-cell manager's sweep rewrites the masks and
+the chunk lists, and every run entry and packet record is written before it
+is read.

@@ -3,8 +3,9 @@ Design review
 
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only
-faults they could show. A second reading of the plan added cases R-1 to R-6.
-Each row gives the failing case, its severity, the fix (or the reason there is
+faults they could show. A second reading of the plan added cases R-1 to R-6,
+and the review of the decision-path revision added DR-11 to DR-15. Each row
+gives the failing case, its severity, the fix (or the reason there is
 none) and the test or run that covers it. Tests are top-level runs named as in
 ``dv/tests/list.tsv`` unless a unit testbench is named.
 
@@ -25,16 +26,19 @@ First review
        first cell is freed and reused by another queue, and a later walk of
        P2 follows a pointer to that cell.
      - high
-     - A started packet is detached from its queue at the start, so queue
-       registers and eviction walks never name a freed cell. Runs do not span
-       packets in the present RTL.
-     - ``dr1``
+     - Head and tail packet records are held in per-queue registers and
+       never read from the RAM. Queues are linked packet to packet through
+       packet records, runs link only the runs of one packet, and runs do
+       not span packets in the present RTL.
+     - ``dr1``, ``r1_same_queue_reuse``, unit ``tb_link_mem``
    * - DR-2
      - A commit splices after a tail that an eviction is unlinking.
      - high
-     - One owner of head and tail state (link memory) with a per-queue lock.
-       A commit waits while one packet of its queue is walked.
-     - ``dr2``
+     - One owner of head and tail state (link memory). In one cycle the head
+       advance, the unlink and the splice are applied in that order, each on
+       the state the previous one left. A claim names its packets, so a
+       commit after it lands above them and is never held by a walk.
+     - ``dr2``, ``commit_during_eviction``, unit ``tb_link_mem``
    * - DR-3
      - Reservation 64 on an empty queue with F = 64 lets a 72-cell arrival in
        without a claim.
@@ -46,20 +50,24 @@ First review
      - A 72-cell victim evicted for a 2-cell claim keeps its surplus while
        more claims land on the queue.
      - high
-     - The whole packet is debited at its report, the surplus is computed
-       against the ledger at once and credited when its cells are free.
-     - ``dr4``
+     - Claims name whole packets from the victim queue's window, and the
+       surplus is free budget at the decision. Only a packet straddling a
+       beyond-window claim returns its surplus at its report, exactly two
+       cycles after the eviction event.
+     - ``dr4``, ``r4_surplus_reuse``, ``surplus_same_cycle``
    * - DR-5
      - Two frees to one chunk, or a free and a pop, read the same old mask.
      - high
-     - Read-modify-write pipeline with forwarding of in-flight mask writes.
+     - 16 banks, each a read-modify-write pipeline with forwarding of its
+       last write. Frees of one chunk in one cycle merge into one bank
+       operation, and frees of a chunk being popped merge into the pop.
      - ``dr5``, unit ``tb_free_cells``, formal ``free_cells``
    * - DR-6
      - One walk at a time cannot sustain 1.68 claims per cycle on different
        queues.
      - high
      - Four walks on four queues. Not built yet: the present engine has one
-       walk.
+       walk and serves the claims of all queues in decision order.
      - Listed in the known issues.
    * - DR-7
      - Two event lanes cannot report four evicted packets per cycle.
@@ -69,23 +77,25 @@ First review
    * - DR-8
      - Four dependent decisions with an 8-way maximum take about 40 ns.
      - high
-     - Only the free budget and claim ledger close in one cycle. Not built
-       yet: the present admission decides in one long cycle.
-     - ``make synth`` shows the loop at -25.4 ns. Listed in the known
-       issues.
+     - Superseded by DR-11. The decisions are exact, and the loop passes
+       narrow changes between the four arrivals, but it is still a chain.
+     - ``make synth-loop``, see DR-11. Listed in the known issues.
    * - DR-9
      - Victim candidates corrected only for same-cycle arrivals pick a wrong
        port when ports are near equal.
      - medium
-     - The present admission uses exact port lengths, and the priority
-       inversion count includes wrong victim ports.
-     - ``equal_ports``, model statistics in ``random``
+     - Decisions use the exact port lengths of the cycle, with the changes
+       of earlier arrivals of the same cycle, and the testbench compares
+       every victim port exactly.
+     - ``equal_ports``, ``equal_ports_in_cycle``, unit ``tb_decision``
    * - DR-10
      - The chunk mask in single-port macros gives 8 accesses per cycle
        against 32.
      - medium
-     - 1R1W storage with frees by run. Banking to 16 is not built yet.
-     - Listed in the known issues.
+     - 16 banks of 1R1W storage, frees by run piece, eight allocations and
+       sixteen frees per cycle (measured 8.00 and 26.6 cells per cycle in the
+       unit testbench).
+     - unit ``tb_free_cells``
 
 Second reading
 --------------
@@ -105,17 +115,17 @@ Second reading
        pointer with the head's original first cell takes the wrong
        predecessor.
      - high
-     - Started packets are detached, so the head run is never partly
-       dequeued and every address in a queue is live. The walk compares live
-       run addresses only.
+     - A started packet leaves its queue at the start and the head record
+       moves to the next packet, so the head run is never partly dequeued.
+       The walk follows packet records, never a freed cell.
      - ``r1_same_queue_reuse``, ``dr1``
    * - R-2
      - Commits held for a whole stream of claims on one queue fill a pipe's
        commit store, and the pipe, the walk and the commit wait on each other.
      - high
-     - The lock is released at each packet boundary, and evicted cells go to
-       the free list, so a walk never waits for a pipe.
-     - ``r2_claim_stream``, ``dr2``
+     - Commits are never held by walks, and evicted cells go to the free
+       list, so a walk never waits for a pipe.
+     - ``r2_claim_stream``, ``dr2``, ``commit_during_eviction``
    * - R-3
      - One hot queue served by one walk reading two runs per cycle cannot
        level 51,800 one-cell runs at 3.36 cells per cycle.
@@ -128,18 +138,71 @@ Second reading
        arrivals each claim a cell of a different 72-cell packet where one
        eviction suffices.
      - high
-     - Still open. The surplus returns only after the walk.
-     - ``r4_surplus_reuse`` fails (eight evictions where one suffices).
-       Listed in the known issues.
+     - Fixed. Claims name whole packets and their surplus is free budget at
+       the decision, so the later arrivals use it.
+     - ``r4_surplus_reuse`` (one eviction), ``surplus_same_cycle``
    * - R-5
      - Target 3 counts only wrong classes, hiding wrong victim ports.
      - medium
-     - The specification counts any eviction the exact state would not
-       choose, and the present admission uses exact port lengths.
-     - Model statistics in ``random``.
+     - The testbench compares every verdict exactly, and counts as an
+       inversion any push-out whose victim port or class differs from exact
+       LQD without window limits on the same state.
+     - ``target_inversions_short`` and ``make targets``.
    * - R-6
      - A whole-packet eviction takes a reserved class far below its
        reservation.
      - medium
      - A reserved class offers only ``len - resv - 71`` cells at most.
      - ``r6_resv_overshoot``, unit ``tb_admit``, model self-test.
+
+Review of the decision-path revision
+------------------------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-11
+     - A serial loop of four decisions needs about 4.8 ns against 2.5 ns.
+     - high
+     - Not met. The loop was synthesized alone at full size. The first
+       build, a plain chain of four exact decisions, missed by 18.3 ns. The
+       present loop passes narrow changes between the arrivals and misses
+       by 10,071 ps (69,095 um2, 603,445 cells). The carry-select chain is
+       not built.
+     - ``make synth-loop``. Listed in the known issues.
+   * - DR-12
+     - A window packet claimed in one cycle is claimed again in the next,
+       from a precompute two cycles old.
+     - high
+     - The loop pops the claimed entries from the windows in its own cycle,
+       and the next cycle's decisions read the windows after the pops.
+     - Assertion in ``sbm_admit_checker.sv``, unit ``tb_decision``,
+       ``hot_queue_window``
+   * - DR-13
+     - A start and a claim on a one-packet queue in the same or consecutive
+       cycles both take the packet.
+     - high
+     - Starts are granted from registers and applied before the arrivals of
+       the same cycle. A start waits while the link memory's head is a named
+       packet not yet evicted.
+     - ``start_claim_meeting``, unit ``tb_decision``, unit ``tb_admit``
+   * - DR-14
+     - A deficit beyond the window above a long head packet, then a dequeue
+       of that packet.
+     - high
+     - A claimed region in cells below the window. Starts only below it, and
+       the straddling packet is evicted whole with its surplus returned at
+       its report.
+     - ``dr14_beyond_window``, unit ``tb_decision``
+   * - DR-15
+     - Saturated incremental port differences drift from the truth.
+     - medium
+     - Port differences are formed every cycle from the exact lengths, and
+       only the copy the loop uses is saturated.
+     - ``dr15``

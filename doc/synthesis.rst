@@ -37,18 +37,18 @@ word in a register and shows it until the next read. The wrappers keep the
 behaviour of the register arrays exactly: read latency 1, read data held
 between reads, and the old contents on a read of the address being written.
 
-============================ ============= ============ ========================= ======
-Instance                     Wrapper       Words x bits Macro                     Macros
-============================ ============= ============ ========================= ======
-``link_mem.u_link_ram``      sbm_ram_sp    65536 x 54   ``fakeram7_2048x39``      32 x 2
-``link_mem.u_record_ram``    sbm_ram_sp    65536 x 30   ``fakeram7_2048x39``      32 x 1
-``free_cells.u_list_ram``    sbm_ram_1r1w  16384 x 14   ``fakeregfile_128x64``    32
-``free_cells.u_mask_ram``    sbm_ram_1r1w  16384 x 5    ``fakeregfile_128x64``    16
-============================ ============= ============ ========================= ======
+============================ ============= ================ ======================== ======
+Instance                     Wrapper       Words x bits     Macro                    Macros
+============================ ============= ================ ======================== ======
+``link_mem.u_link_ram``      sbm_ram_sp    65536 x 54       ``fakeram7_2048x39``     32 x 2
+``link_mem.u_record_ram``    sbm_ram_sp    65536 x 98       ``fakeram7_2048x39``     32 x 3
+``free_cells`` list banks    sbm_ram_1r1w  16 x 1024 x 14   ``fakeregfile_128x64``   32
+``free_cells`` mask banks    sbm_ram_1r1w  16 x 1024 x 5    ``fakeregfile_128x64``   16
+============================ ============= ================ ======================== ======
 
-The second column of the link RAM holds bits 39 to 53 of the run entry, which
-are part of the ``prev2`` field. No logic reads that field, so synthesis
-removes those 32 macros and the netlist holds 112 macros instead of 144.
+The second column of the link RAM holds bits 39 to 53 of the run entry. Run
+entries link only the runs of one packet, and no logic reads those bits, so
+synthesis removes those 32 macros and the netlist holds 176 macros.
 
 Simulation models
 -----------------
@@ -83,50 +83,51 @@ Cells not used       ``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``
 Results
 -------
 
-These are the figures of the first run, as ``make synth`` measured them.
-Slack is timed with an ideal clock and wire loads by fan-out. The estimate of
-the layout that synthesis also makes (wires, clock tree, port buffers) puts
-the miss at 20,983 ps.
+These are the figures of the present design, as ``make synth`` measured
+them. Slack is timed with an ideal clock and wire loads by fan-out. The
+estimate of the layout that synthesis also makes (wires, clock tree, port
+buffers) puts the miss at 10,185 ps.
 
 ========================== ==================
 Figure                     Value
 ========================== ==================
-Worst setup slack          -25,408 ps
-Total negative slack       -112,520,163 ps
-Cells, macros included     275,785
-Registers                  31,936
-Area, total                262,307 um2
-Area of macros             227,856 um2
-Area of standard cells     34,451 um2
-Macros                     112 (64 ``fakeram7_2048x39``, 48 ``fakeregfile_128x64``)
+Worst setup slack          -12,181 ps
+Total negative slack       -432,340,978 ps
+Cells, macros included     1,465,336
+Registers                  96,266
+Area, total                618,905 um2
+Area of macros             442,503 um2
+Area of standard cells     176,402 um2
+Macros                     176 (128 ``fakeram7_2048x39``, 48 ``fakeregfile_128x64``)
 ========================== ==================
 
-One group of paths misses the clock by about ten periods. Synthesis then aims
-at the reachable period for the whole clock rather than 2500 ps, so every
-other slack below is pessimistic and must be measured again once that path is
-pipelined.
+The decision loop misses the clock by about four periods. Synthesis then
+aims at the reachable period for the whole clock rather than 2500 ps, so
+every other slack below is pessimistic and must be measured again once the
+loop meets the clock.
+
+The loop is also synthesized alone by ``make synth-loop``, inside a wrapper
+(``syn/sbm_admit_loop_timed.v``) that registers every input and output, with
+the constraints of ``syn/loop.sdc``. Its worst slack is -10,071 ps (the
+layout estimate -8,317 ps), with 603,445 cells, 13,950 of them the
+wrapper's registers, and 69,095 um2.
 
 Worst paths by unit
 -------------------
 
 The table gives the worst path between each pair of units that has negative
 slack, and the number of endpoints whose worst path runs between them.
-``pushout`` is ``gen_pushout.pushout``, and ``ports`` are the block's ports.
+``ports`` are the block's ports.
 
 ============= ============= ============ ========= ===============================================
 From          To            Slack (ps)   Endpoints Worst path
 ============= ============= ============ ========= ===============================================
-pushout       occupancy     -25,408      2312      ``event_valid_reg`` to ``plen_reg[15]``
-pushout       admit         -24,604      1218      ``event_valid_reg`` to ``free_reg[16]``
-pushout       addr_tree     -24,088      1765      ``event_valid_reg`` to a request FIFO entry
-pushout       stats         -23,926      15        ``event_valid_reg`` to ``admit_lane_reg[3]``
-csr           occupancy     -11,980      1         ``resv_reg[85]`` to ``unused_reg[16]``
-occupancy     occupancy     -11,155      62        ``len_reg[0]`` to ``unused_reg[15]``
-addr_tree     free_cells    -993         222       request FIFO ``rd_ptr_reg[2]`` to ``list_count_reg[14]``
-link_mem      link_mem      -892         11117     ``u_detach.state_reg[0]`` to the packet RAM address
-free_cells    free_cells    -409         6583      ``donor_queue_reg[5]`` to ``stage1_cell_reg[6]``
-ports         csr           -383         273       ``s_apb_paddr[3]`` to ``refused_reg``
-link_mem      pushout       -72          2352      ``u_detach.state_reg[0]`` to ``run_buffer``
+occupancy     occupancy     -12,181      35,357    a window entry, through the decision loop, to
+                                                   a named-batch register of another queue
+occupancy     admit         -11,904      1,206     a window entry, through the loop, to ``free_reg``
+addr_tree     addr_tree     -3,551       2,577     request FIFO read pointer to a request FIFO entry
+addr_tree     free_cells    -2,821       219       request FIFO read pointer to ``ready_head_reg``
+link_mem      link_mem      -2,556       10,641    ``detach_read_reg`` to a head record register
 ============= ============= ============ ========= ===============================================
 
 All other unit pairs meet the clock in this run. The full list is in

@@ -3,9 +3,10 @@ Saone-SBM verification
 
 The block is verified at the top level by a SystemVerilog testbench with a C
 reference model over DPI, both written from the interface specification
-alone. Six units also have testbenches of their own, and bound checkers carry
-the handshake, FIFO and invariant assertions of every unit. Formal proofs at
-small sizes and a mutant table complete the plan.
+alone. The model decides every arrival exactly, so verdicts, first beats and
+evictions are compared with it and not with bounds. Seven unit testbenches,
+bound checkers on every unit, formal proofs at small sizes and a mutant table
+complete the plan.
 
 Top-level testbench
 -------------------
@@ -25,42 +26,50 @@ run and drives it as the neighbours of the block would.
   written for that packet and index.
 * A scoreboard keeps the owner of every cell (free, in flight, queued, being
   read). An address given out on ``m_wr`` must be free and not read in the
-  last ``READ_LATENCY`` cycles. A dequeued packet must be the oldest
-  surviving packet of its queue in commit order, with its cells in address
-  order. An eviction must name a whole committed packet of its queue that has
-  not started.
-* Every verdict, commit, request, start, empty response, eviction and free is
-  passed to the reference model, and a non-zero return fails the run with the
-  model's one-line reason.
+  last ``READ_LATENCY`` cycles. A response must start a packet queued on its
+  port and class, with its cells in address order, and no packet of a queue
+  may start after a younger packet of that queue has started. An eviction
+  must name the first cell and the cells of a whole queued packet of its
+  queue.
+* Every descriptor, verdict, write address, request, first beat, non-empty
+  beat, eviction and reservation or alpha write is passed to the reference model in the
+  cycle it is seen. The model's tick at the end of each cycle returns
+  non-zero on an error, and the run fails with the model's one-line reason.
 * A cycle watchdog fails a run that makes no progress for ``NUM_CELLS / 2 +
   4000`` cycles and prints the state.
-* Every test ends by draining the block, checking that every cell is free in
-  the scoreboard and in ``FREE_CELLS``, and then admitting exactly
-  ``NUM_CELLS`` cells without a push-out or drop (the leak check).
+* Every test ends by draining the block. The testbench then checks that every
+  cell is free in the scoreboard and in ``FREE_CELLS``, that the model has
+  seen every expected eviction, and that ``NUM_CELLS`` cells are admitted
+  without a push-out or drop (the leak check).
 
 Reference model
 ---------------
 
-``dv/model/sbm_model.c`` implements the specification's cell-level
-priority-aware LQD and Dynamic Threshold. It keeps the state as the ports
-show it, with each event applied in the cycle the port shows it. Because the
-block may see events later (the staleness windows of the specification), a
-verdict is checked against a high and a low bound of the state: an ``ADMIT``
-must fit the optimistic visible free count, a push-out or drop must not fit
-the pessimistic one, the victim port must be able to win under some
-combination of port lengths in the window, and the victim class must be the
-lowest class with an offer under the own-port rule. The model then applies
-the block's actual verdict, so a legal deviation does not cascade.
+``dv/model/sbm_model.c`` holds the exact state of the specification's
+decision cycles (queue and port lengths, eligible counts, windows, claimed
+regions, commit counts, ``F``) and runs two cycles behind the ports, when
+every event that a decision cycle needs is known. It checks the following.
 
-The split of a deficit over classes is not visible at the ports. The model
-keeps, for every push-out, the least claim the verdict implies and an
-uncertain share that later evictions of the allowed classes may draw on.
+* Each verdict exactly (code, victim port and victim class), in the cycle
+  ``VERDICT_LATENCY`` after its descriptor.
+* Each first beat against the start rule, decided on the state before the
+  grant cycle ``g`` (the first-beat cycle less two). This includes the wait
+  on a named head and the empty answer near a claimed region.
+* Each eviction against the set of packets that the claims of its queue
+  must evict, each exactly once and never in the cycle of its claim's
+  verdict. At the end of the test no expected eviction may be missing.
+* The count and last flag of each packet's addresses, with none before the
+  verdict cycle and none for a dropped packet.
+* Its own invariants. ``F`` plus the queued and read cells equals
+  ``NUM_CELLS``, and windows and regions stay consistent.
 
-The model counts verdict deviations, victim-port deviations and priority
-inversions against the exact decision at the verdict. ``make model-test``
-runs its directed self-test (``dv/model/test_model.c``), which includes
-illegal verdicts that must be rejected and a random run of deliberately wrong
-policies that must be caught.
+For every push-out the model also computes exact priority-aware LQD without
+window limits on the same state and counts an inversion when the victim port
+or class differs, and a beyond-window decision when a claim goes beyond a
+window. ``sbm_model_decide()`` exposes the decision function on an explicit
+state for the decision-path unit testbench. ``make model-test`` runs the
+directed self-test ``dv/model/test_model.c``, which includes illegal
+verdicts, starts and evictions that must be rejected.
 
 Tests
 -----
@@ -93,6 +102,31 @@ Test                         What it covers
 ``r2_claim_stream``,
 ``r4_surplus_reuse``,
 ``r6_resv_overshoot``
+``surplus_same_cycle``       Arrival 0 names a 72-cell packet and arrivals 1 to 3 of the
+                             same cycle fit in its surplus. One more cell then names the
+                             next packet.
+``equal_ports_in_cycle``     Each decision of a cycle changes the longest port, with ties
+                             to the lower index, also with the arrival's own port in the tie.
+``start_claim_meeting``      A start and a claim on a one-packet queue, the request from 10
+                             cycles before to 6 cycles after the descriptor (DR-13).
+``commit_during_eviction``   A commit to the victim queue lands while the claim's packets
+                             are evicted. A commit counts from the decisions two cycles later.
+``dr14_beyond_window``       A jumbo arrival against 16 one-cell packets in the window and
+                             56 cells beyond it above a 10-cell head, then a dequeue request
+                             for that queue (DR-14).
+``hot_queue_window``         Claims drain the window of a hot queue while commits to it
+                             refill the window.
+``reset_claims``             Reset with claims outstanding (two beyond a window), then
+                             arrivals and requests in the first cycle after initialization.
+``dr15``                     Port 0 far longer than port 1, drained until it leads the
+                             others by less than one cycle of changes, at 8,192 cells (DR-15).
+``decision_cases``           The directed cases of ``dv/tests/cases/decisions.tsv``, worked
+                             by hand at 1,024 cells: window limit after a beyond claim,
+                             reservations in the offer, own-port classes, malformed
+                             descriptors between claims.
+``config_timing``            A reservation or alpha write counts from the decisions two
+                             cycles after its access, and the held-back total ``RESV_LAG``
+                             cycles later. Both builds (``config_timing_dt``).
 ``random_init_*``            Smoke, random and reset tests from a random initial state of
                              every register in the block.
 ``dt_*``                     Drop-tail build: smoke, random (also at 65,536 cells), alpha
@@ -100,9 +134,11 @@ Test                         What it covers
                              rewritten during traffic.
 ``csr_registers``            Every register's reset value and access, byte strobes, every
                              PSLVERR case, sticky and write-one-to-clear status, irq, an
-                             access in the first cycle after reset. Both builds.
+                             access in the first cycle after reset and during the sweep.
+                             Both builds.
 ``csr_counters``             Counters and occupancy registers against counts kept from the
                              port events. Both builds.
+``target_*_short``           Short runs of the targets below.
 ============================ ===================================================================
 
 Corner cases of the requirements
@@ -111,11 +147,16 @@ Corner cases of the requirements
 ======================================================== ===============================
 Case                                                     Test
 ======================================================== ===============================
-Push-out and dequeue on a one-packet queue, same cycle   ``pushout_dequeue_meeting``
+Push-out and dequeue on a one-packet queue, same cycle   ``pushout_dequeue_meeting``,
+                                                         ``start_claim_meeting``
 9,216-byte arrival with victims from two classes         ``jumbo_two_classes``
 Four same-cycle arrivals to the longest port             ``four_arrivals``
-Equal port lengths                                       ``equal_ports``
-Reset with a full buffer and evictions in flight         ``reset_full``
+Equal port lengths                                       ``equal_ports``,
+                                                         ``equal_ports_in_cycle``
+Surplus used by later arrivals of the same cycle         ``surplus_same_cycle``
+Claim beyond a window                                    ``dr14_beyond_window``,
+                                                         ``decision_cases``
+Reset with a full buffer and evictions in flight         ``reset_full``, ``reset_claims``
 Access in the first cycle after each reset               ``reset_full``, ``csr_registers``
 Random initial state                                     ``random_init_*``
 ======================================================== ===============================
@@ -141,87 +182,98 @@ Fragmentation (target 2)        Bursts of 100 to 400 cycles at full load on all 
                                 arrival counts when it is dropped or pushed out while the model's
                                 free cells covered it, the metric of "OBM: Optimal Shared Packet
                                 Buffer Management in Switches" (Evaluation).
-Priority inversions (target 3)  Classes 0, 3 and 7 on skewed and Zipfian ports. Evictions that the
-                                model's exact state at the verdict would not take, over all
-                                evictions.
+Priority inversions (target 3)  Classes 0, 3 and 7 on skewed and Zipfian ports. The model's
+                                inversions over push-out verdicts. The share of beyond-window
+                                decisions is printed as well, with no limit stated.
 Verdict latency (target 4)      Checked on every verdict of every run.
 Throughput (target 5)           Cells delivered by the block against an ideal exact model
                                 (``dv/model/sbm_ideal.c``) fed with the same accepted descriptors
-                                and dequeue requests, with frees after ``READ_LATENCY`` and no
-                                staleness.
+                                and dequeue requests, with frees after ``READ_LATENCY``.
 =============================== ===================================================================
 
 Unit testbenches
 ----------------
 
+Each is run by ``make sim TEST=unit_NAME`` and by ``make unit``.
+
 ==================== ============================================================================
 Testbench            What it checks
 ==================== ============================================================================
-``tb_admit``         Admission and occupancy against hand-computed policy cases, both builds.
-``tb_free_cells``    Free-cell manager against a cell scoreboard: uniqueness, recombination,
-                     same-chunk frees and pops, credits, allocation of every cell after a full
-                     free.
+``tb_decision``      ``sbm_admit`` with ``sbm_occupancy`` at 256 cells against the model's
+                     decision function, on random states with many port and class ties, one-cell
+                     packets, jumbo arrivals, hot queues, reservations, slow walks and a
+                     reset in the middle of the run, plus directed cases (surplus reuse, claims
+                     in consecutive cycles, start and claim meetings, a beyond claim above a long
+                     head, starts below a claimed region). It fails unless every case it counts
+                     was reached (beyond-window decisions, ties, windows of 0, 1, 15 and 16
+                     entries, starts with a region open, among others).
+``tb_admit``         The same two units in both builds, driven by the same stimulus, against
+                     the model's decision function: directed cases and random traffic with
+                     named and beyond reports and waits on a named head.
+``tb_free_cells``    Free-cell manager against a cell scoreboard: every free cell in exactly one
+                     place, the exact ``fc_free_cells``, frees meeting the pop of their chunk,
+                     allocation of every cell after a full free, at 256, 1,024 and 4,096
+                     cells. The rates of the design notes are measured at 4,096 cells.
 ``tb_addr_tree``     Address tree with the free-cell manager: beats, packet order, two-cell beats,
                      backpressure, ``tree_afull`` at reset.
-``tb_link_mem``      Link memory against a queue model: appends, commits, detaches, walks of
-                     dequeued packets, evictions, reuse of just-freed cells, resets.
-``tb_dequeue``       Dequeue ports against stand-ins of occupancy and link memory, and the
-                     push-out engine against a stand-in walk.
+``tb_link_mem``      Link memory with the push-out engine against a queue model: appends,
+                     commits in ticket order, starts, reads of started packets, claims with
+                     named packets and beyond cells, events in service order, reuse of
+                     just-freed cells, resets.
+``tb_dequeue``       Dequeue ports against stand-ins of occupancy and link memory: start timing,
+                     beats, reads, frees after ``READ_LATENCY``.
 ``tb_csr``           Registers, strobes, PSLVERR rules, counters, irq, against a register model.
 ==================== ============================================================================
 
-Formal
-------
+Checkers
+--------
 
-``make formal`` runs SymbiYosys on small instances (``formal/README.rst``):
-a full proof of the FIFO's order and of nothing lost or duplicated, and
-bounded proofs of the free-cell manager's exclusive ownership (16 cells,
-depth 16), admission's free-count and count invariants (256 cells, depth 5)
-and the link memory's queue lock (16 cells, depth 20). Each property is also
-a concurrent assertion that runs in simulation.
+The checkers in ``dv/checkers/`` are bound to the units and listed in
+``checkers.f``, so every top-level and unit run that builds a unit also
+checks it. They hold the concurrent assertions of the handshakes, FIFOs and
+invariants.
 
-Mutants
--------
-
-``dv/mutants/mutants.tsv`` holds 30 one-line faults drawn across the units.
-They are deliberate test bugs, applied to copies of the RTL by ``make
-mutants`` and run against the named test. ``dv/mutants/README.rst`` gives the
-rules.
-
-Planned
--------
-
-These cases wait for the full-rate units and are not yet in the list.
-
-* One hot queue of one-cell runs is the victim of every 129-byte arrival on
-  four pipes, and of every 64-byte arrival, with nothing dequeued. Ingress
-  ready must stay at the target while the ports level (review case R-3).
-* Claims on four queues at once, four eviction events in one cycle
-  (DR-6, DR-7).
-* Sixteen frees and eight allocations per cycle, with frees to one chunk in
-  the same cycle (DR-10).
-
-Known weaknesses
-----------------
-
-* The model cannot see how a deficit is split over classes, and evictions
-  have no deadline in the specification, so under long overload its bounds of
-  the free count and port lengths widen and the over-admission and
-  victim-port checks lose strength.
-* The commit and start windows of the present implementation are long
-  (2,048 and 256 cycles), which loosens the checks of empty responses and
-  eviction order by the same amount.
+================================== =============================================================
+Checker                            Main properties
+================================== =============================================================
+``sbm_admit_checker``              Ready and verdicts quiet in reset, ``F`` within bounds, a
+                                   verdict four cycles after each handshake, admissions and
+                                   claim records consistent with the codes.
+``sbm_occupancy_checker``          ``elig <= len <= NUM_CELLS``, window entries and pops within
+                                   range, start answers only for requests, never both kinds,
+                                   never beyond the eligible cells, never on a named head.
+``sbm_free_cells_checker``         Free count and credit bounds, ready buffer room, nothing
+                                   before ``init_done``, held requests and frees, one chunk
+                                   per bank merge, list room and flags, no double free.
+``sbm_addr_tree_checker``          Request queue room, requests that only grow until granted,
+                                   deliveries in order into reserved slots, write beats held
+                                   with legal and distinct cells, appends equal to the beats.
+``sbm_link_mem_checker``           One link RAM grant per cycle, walks and runs held, record
+                                   writes with room, head valid rules, unlinks apart from
+                                   starts and head advances.
+``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, one walk at a time,
+                                   events only after a packet, lanes 1 to 3 idle, reports equal
+                                   to their events, beyond reports summing to the claim, run
+                                   buffer room and release.
+``sbm_dequeue_checker``            Start two or more cycles after the request, first beat
+                                   exactly two cycles after the answer, beats held, empty beat
+                                   shape, frees after ``READ_LATENCY``.
+``sbm_csr_checker``                APB protocol and register rules.
+``sbm_top_checker``                Port rules: outputs in reset, verdict latency and fields,
+                                   write beats, eviction lanes, dequeue requests and beats.
+================================== =============================================================
 
 Cover points
 ------------
 
 The cover points of the test plan are cover properties in
-``dv/checkers/sbm_cover.sv``, which is bound to ``sbm_top`` and reads its
-ports only. An arrival's egress port is not carried by its verdict, so the
-checker keeps the port of every descriptor handshake per pipe until the
-verdict of that descriptor. Every point is sampled outside reset, except the
-reset point itself. The cover property of point ``NAME`` is labelled
-``cover_NAME``.
+``dv/checkers/sbm_cover.sv``. Module ``sbm_cover`` is bound to ``sbm_top``
+and reads its ports only. An arrival's egress port is not carried by its
+verdict, so the checker keeps the port of every descriptor handshake per pipe
+until the verdict of that descriptor. Module ``sbm_model_cover`` takes three
+one-cycle flags from the testbench for cases that only the model sees. Every
+point is sampled outside reset, except the reset point itself. The cover
+property of point ``NAME`` is labelled ``cover_NAME``.
 
 Each run of the simulator prints a ``cover NAME HITS`` line per point of its
 build at the end of the run. ``make coverage`` lists every point with its hits
@@ -246,6 +298,9 @@ Cover point                  What it shows                                     T
                              that name the same victim port.
 ``pushout_meets_dequeue``    A push-out verdict and a dequeue handshake on     ``pushout_dequeue_meeting``
                              its victim port in the same cycle.
+``pushout_meets_start``      A push-out verdict and the first beat of a        ``start_claim_meeting``
+                             packet on its victim port in one cycle, so a
+                             start and a claim decided in one cycle.
 ``evict_max_cells``          An eviction event of 72 cells.                    ``random``
 ``evict_one_cell``           An eviction event of one cell.                    ``r1_same_queue_reuse``
 ``wr_two_cells``             A write handshake with ``m_wr_count`` = 2.        ``random``
@@ -260,8 +315,89 @@ Cover point                  What it shows                                     T
                              or an eviction event.
 ``apb_error``                An APB access answered with ``s_apb_pslverr``.    ``csr_registers``
 ``irq``                      ``irq`` high.                                     ``malformed``
+``beyond_window_decision``   A claim that goes beyond a window (model).        ``dr14_beyond_window``
+``surplus_same_cycle``       A later arrival of a cycle admitted from the      ``surplus_same_cycle``
+                             surplus of an earlier one (model).
+``start_claim_meeting``      A start and a claim on one queue in one decision  ``start_claim_meeting``
+                             cycle (model).
 ============================ ================================================= =============================
 
 In ``four_arrivals`` the first of the four arrivals still fits the free cells,
 so that run gives three push-outs in its cycle. ``four_pushouts_one_victim``
 is reached by ``random_65536``, ``reset_full`` and the short target runs.
+
+Formal
+------
+
+``make formal`` runs SymbiYosys on small instances (``formal/README.rst``).
+The FIFO has a full proof of order and of nothing lost or duplicated. The
+free-cell manager has bounded proofs at 128 cells of the exclusive ownership
+of a watched cell and of the bank and list bookkeeping. The link memory
+harness checks splices in commit order, heads, walks and evicted packets at
+16 cells to depth 20, but ``formal/link_mem.sby`` still lists
+``rtl/sbm_link_detach.v``, which is no longer in the repository, and does not
+list ``rtl/sbm_link_queues.v``, so that proof does not build.
+
+The admission and occupancy proof is not run at present. The front end
+reports combinational loops and multiple drivers in the rebuilt decision
+loop, and the model was not ready within the 300 s limit, so ``make formal``
+has no admission proof. Its properties (``F`` within bounds, conservation of
+cells, ``elig <= len``, verdict latency, no packet named twice, the start
+rule near a claimed region) are checked only as concurrent assertions in
+``make formal-sim``, on random legal stimulus at 256 cells.
+
+Mutants
+-------
+
+``dv/mutants/mutants.tsv`` holds 36 one-line faults drawn across the units.
+They are applied to copies of the RTL by ``make mutants`` and run against the
+named test, which must fail. ``dv/mutants/README.rst`` gives the rules.
+
+Fourteen rows name a line that is no longer in its file, or a file that was
+removed, so the runner reports them as gone: ``admit-01`` to ``-03`` and
+``-05``, ``occupancy-01`` to ``-03``, ``link_mem-01``, ``-02`` and ``-04`` to
+``-06``, ``pushout-01`` and ``-02``. No live row covers ``sbm_admit_loop.v``,
+``sbm_admit_step.v``, ``sbm_link_queues.v`` or ``sbm_link_walk.v``.
+
+Runs on the present RTL
+-----------------------
+
+The runs below were made on the RTL that ``doc/design.rst`` describes, each
+with seed 1. The rest of ``make test``, the other unit testbenches, the
+targets, ``make formal``, ``make formal-sim``, ``make mutants`` and ``make
+coverage`` have no result recorded here.
+
+============================== =========== ==================================================
+Run                            Result      Note
+============================== =========== ==================================================
+``model-test``                 Fails       173 of 174 checks pass. The self-test expects a
+                                           request without a response within the start
+                                           window to be rejected, and it is not.
+``unit_decision``              Passes      Without ``+CLAIM_HOLD``. 50,839 decisions,
+                                           3,723 push-outs, 49 beyond a window.
+``surplus_same_cycle``         Passes
+``equal_ports_in_cycle``       Passes
+``start_claim_meeting``        Passes
+``commit_during_eviction``     Passes
+``dr14_beyond_window``         Passes
+``hot_queue_window``           Passes
+``reset_claims``               Passes
+``dr15``                       Passes
+``decision_cases``             Passes
+``config_timing``              Passes
+``config_timing_dt``           Passes
+============================== =========== ==================================================
+
+Known weaknesses
+----------------
+
+* Evictions have no deadline in this build (``EVICT_WINDOW`` is not yet
+  stated), so a missing eviction is found only at the end of a test.
+* The start window is 2,048 cycles, the value of the present
+  implementation, so a start that waits long on a slow eviction walk fails
+  a run only after that many cycles.
+* In ``formal-sim`` a start rarely meets a claimed region whose head is
+  larger than the cells below it, so the start rule near regions is weakly
+  exercised there. ``tb_decision`` and the model cover it.
+* The push-out engine uses lane 0 only, so claims served on four queues at
+  once and four eviction events in one cycle (DR-6, DR-7) are not reached.
