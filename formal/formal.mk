@@ -27,7 +27,7 @@ formal:
 	wait; passed=0; failed=0; \
 	for run in $$runs; do \
 		label=$${run%%=*}; dir=$${run#*=}; \
-		result=$$(awk 'NR == 1 { print $$1 }' $$dir/status 2>/dev/null); \
+		result=$$(awk 'NR == 1 { print $$1 }' $$dir/status 2>/dev/null || true); \
 		if [ "$$result" = PASS ]; then passed=$$((passed + 1)); echo "$$label: PASS"; \
 		else failed=$$((failed + 1)); echo "$$label: $${result:-NO RESULT}, see $$dir.log"; fi; \
 	done; \

@@ -1,6 +1,11 @@
+`include "sbm_defs.vh"
+
 module sbm_admit_sva #(
-    parameter int NUM_CELLS = 65536,
-    parameter int NW = $clog2(NUM_CELLS) + 1
+    parameter int NUM_CELLS = 256,
+    parameter int PORTS_USED = 4,
+    parameter int CLASSES_USED = 8,
+    parameter int CW = $clog2(NUM_CELLS),
+    parameter int NW = CW + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,174 +15,283 @@ module sbm_admit_sva #(
     input logic [3:0] m_verdict_valid,
     input logic [3:0] adm_stat_valid,
 
-    input logic [64*NW-1:0] occ_queue_len,
-    input logic [64*NW-1:0] occ_queue_elig,
-    input logic [      7:0] occ_start_valid,
-    input logic [     47:0] occ_start_queue,
-    input logic [     55:0] occ_start_cells,
+    input logic [ 3:0] adm_valid,
+    input logic [23:0] adm_queue,
+    input logic [27:0] adm_cells,
+
+    input logic [     3:0] tr_append_valid,
+    input logic [     3:0] tr_append_last,
+    input logic [    23:0] tr_append_queue,
+    input logic [    55:0] tr_append_length,
+    input logic [4*CW-1:0] tr_append_cell0,
+
+    input logic [ 7:0] occ_start_valid,
+    input logic [47:0] occ_start_queue,
+    input logic [55:0] occ_start_cells,
+    input logic [ 7:0] occ_start_window,
+    input logic [ 7:0] occ_start_empty,
+
+    input logic [7:0] m_deq_valid,
+    input logic [7:0] m_deq_ready,
+    input logic [7:0] m_deq_empty,
 
     input logic [ 3:0] po_report_valid,
     input logic [23:0] po_report_queue,
-    input logic [27:0] po_report_cells,
-    input logic [ 4:0] fc_credit_dequeue,
-    input logic [ 4:0] fc_credit_evict,
+    input logic [ 3:0] po_report_beyond,
+    input logic [27:0] po_report_covered,
+    input logic [27:0] po_report_surplus,
+
+    input logic [63:0] lm_head_valid,
+    input logic [64*7-1:0] lm_head_cells,
+    input logic [7:0] dq_start_req,
+    input logic [23:0] dq_start_class,
+
+    input logic [    63:0] dec_region_open,
+    input logic [64*7-1:0] dec_region_cells,
+    input logic [  NW-1:0] dec_free,
+
+    input logic [   64*NW-1:0] occ_queue_len,
+    input logic [   64*NW-1:0] occ_queue_elig,
+    input logic [    8*NW-1:0] occ_port_len,
+    input logic [ 64*16*7-1:0] occ_window_cells,
+    input logic [64*16*CW-1:0] occ_window_first,
+    input logic [    64*5-1:0] occ_window_count,
+    input logic [        63:0] occ_beyond_open,
+    input logic [      NW-1:0] adm_free_count,
 
     input logic [      3:0] adm_claim_valid,
     input logic [     11:0] adm_claim_port,
-    input logic [4*8*7-1:0] adm_claim_take,
-    input logic [      3:0] adm_surplus_valid,
-    input logic [     27:0] adm_surplus_cells,
-    input logic [     63:0] adm_claim_pending,
-    input logic [   NW-1:0] adm_free_count,
-
-    input logic [64*NW-1:0] claim_reg,
-    input logic [   NW-1:0] pending_claimed_reg
+    input logic [    159:0] adm_claim_named,
+    input logic [32*CW-1:0] adm_claim_first
 );
 
-  localparam int QUEUES = 64;
   localparam int LANES = 4;
-  localparam int SUM_W = NW + 8;
+  localparam int LEN_W = `SBM_LEN_W;
 
-  // cells started or evicted and not yet credited back
-  logic [SUM_W-1:0] dequeue_out;
-  logic [SUM_W-1:0] evict_out;
-  logic [SUM_W-1:0] started;
-  logic [      6:0] report_started;
+  logic [3:0] first_beat;
+  logic [64*NW-1:0] waiting;
+  logic [64*NW-1:0] outside;
+  logic [64*7-1:0] bottom_cells;
+  logic [63:0] head_in_window;
+  logic [64*7-1:0] beyond_left;
+  logic [64*NW-1:0] below_left;
+  logic [63:0] region_young;
+  logic [63:0] surplus_last;
+  logic [64*5-1:0] named_left;
+  logic [8*NW-1:0] started_left;
+  logic [7:0] start_pending;
+  logic [23:0] start_pending_class;
+  logic free_ok;
+  logic conserved_ok;
+  logic counts_ok;
+  logic stat_ok;
+  logic verdict_ok;
+  logic named_ok;
+  logic start_ok;
+  logic region_ok;
+  logic [3:0] claim_count;
+  logic [3:0] named_count;
+  logic region_count;
+  logic [3:0] report_count;
+  logic surplus_count;
 
-  wire  [      5:0] report_queue = po_report_queue[5:0];
-  wire  [      6:0] report_cells = po_report_cells[6:0];
-  wire  [   NW-1:0] report_claim = claim_reg[report_queue*NW+:NW];
-  wire  [   NW-1:0] report_elig = occ_queue_elig[report_queue*NW+:NW];
+  sbm_admit_track #(
+      .NUM_CELLS   (NUM_CELLS),
+      .PORTS_USED  (PORTS_USED),
+      .CLASSES_USED(CLASSES_USED)
+  ) u_track (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .s_desc_valid       (s_desc_valid),
+      .s_desc_ready       (s_desc_ready),
+      .m_verdict_valid    (m_verdict_valid),
+      .adm_stat_valid     (adm_stat_valid),
+      .adm_valid          (adm_valid),
+      .adm_queue          (adm_queue),
+      .adm_cells          (adm_cells),
+      .tr_append_valid    (tr_append_valid),
+      .tr_append_last     (tr_append_last),
+      .tr_append_queue    (tr_append_queue),
+      .tr_append_length   (tr_append_length),
+      .tr_append_cell0    (tr_append_cell0),
+      .occ_start_valid    (occ_start_valid),
+      .occ_start_queue    (occ_start_queue),
+      .occ_start_cells    (occ_start_cells),
+      .occ_start_window   (occ_start_window),
+      .m_deq_valid        (m_deq_valid),
+      .m_deq_ready        (m_deq_ready),
+      .m_deq_empty        (m_deq_empty),
+      .po_report_valid    (po_report_valid),
+      .po_report_queue    (po_report_queue),
+      .po_report_beyond   (po_report_beyond),
+      .po_report_covered  (po_report_covered),
+      .po_report_surplus  (po_report_surplus),
+      .dec_region_open    (dec_region_open),
+      .dec_region_cells   (dec_region_cells),
+      .dec_free           (dec_free),
+      .occ_queue_len      (occ_queue_len),
+      .occ_queue_elig     (occ_queue_elig),
+      .occ_port_len       (occ_port_len),
+      .occ_window_cells   (occ_window_cells),
+      .occ_window_first   (occ_window_first),
+      .occ_window_count   (occ_window_count),
+      .occ_beyond_open    (occ_beyond_open),
+      .adm_free_count     (adm_free_count),
+      .adm_claim_valid    (adm_claim_valid),
+      .adm_claim_port     (adm_claim_port),
+      .adm_claim_named    (adm_claim_named),
+      .adm_claim_first    (adm_claim_first),
+      .dq_start_req       (dq_start_req),
+      .dq_start_class     (dq_start_class),
+      .occ_start_empty    (occ_start_empty),
+      .first_beat         (first_beat),
+      .waiting            (waiting),
+      .outside            (outside),
+      .bottom_cells       (bottom_cells),
+      .head_in_window     (head_in_window),
+      .beyond_left        (beyond_left),
+      .below_left         (below_left),
+      .region_young       (region_young),
+      .surplus_last       (surplus_last),
+      .named_left         (named_left),
+      .started_left       (started_left),
+      .start_pending      (start_pending),
+      .start_pending_class(start_pending_class),
+      .free_ok            (free_ok),
+      .conserved_ok       (conserved_ok),
+      .counts_ok          (counts_ok),
+      .stat_ok            (stat_ok),
+      .verdict_ok         (verdict_ok),
+      .named_ok           (named_ok),
+      .start_ok           (start_ok),
+      .region_ok          (region_ok),
+      .claim_count        (claim_count),
+      .named_count        (named_count),
+      .region_count       (region_count),
+      .report_count       (report_count),
+      .surplus_count      (surplus_count)
+  );
+
+  // legal environment, as the formal harness assumes it
+  logic commit_legal;
+  logic report_legal;
+  logic head_legal;
+  logic start_legal;
+  logic read_legal;
 
   always_comb begin
-    started = '0;
-    report_started = '0;
+    logic [NW-1:0] committed[64];
+    logic [  63:0] reported;
+    for (int queue = 0; queue < 64; queue++) committed[queue] = '0;
+    reported = '0;
+    commit_legal = 1'b1;
+    report_legal = 1'b1;
+    head_legal = 1'b1;
+    start_legal = 1'b1;
+    read_legal = 1'b1;
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [5:0] queue;
+      logic [LEN_W-1:0] length;
+      queue  = tr_append_queue[lane*6+:6];
+      length = tr_append_length[lane*LEN_W+:LEN_W];
+      if (tr_append_valid[lane] && tr_append_last[lane]) begin
+        if (length == '0 || length > `SBM_MAX_LEN) commit_legal = 1'b0;
+        committed[queue] = committed[queue]
+            + NW'(length[LEN_W-1:`SBM_CELL_SHIFT]) + NW'(length[`SBM_CELL_SHIFT-1:0] != '0);
+        if (committed[queue] > waiting[queue*NW+:NW]) commit_legal = 1'b0;
+      end
+    end
+
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [5:0] queue;
+      logic [6:0] covered;
+      logic [6:0] surplus;
+      logic [6:0] left;
+      queue   = po_report_queue[lane*6+:6];
+      covered = po_report_covered[lane*7+:7];
+      surplus = po_report_surplus[lane*7+:7];
+      left    = beyond_left[queue*7+:7];
+      if (po_report_valid[lane]) begin
+        if (reported[queue]) report_legal = 1'b0;
+        reported[queue] = 1'b1;
+        if (po_report_beyond[lane]) begin
+          if (region_young[queue] || covered == '0 || covered > left) report_legal = 1'b0;
+          if (covered < left && surplus != '0) report_legal = 1'b0;
+          if (surplus > 7'd71 || 8'(covered) + 8'(surplus) > 8'd72 ||
+              NW'(surplus) > below_left[queue*NW+:NW])
+            report_legal = 1'b0;
+        end else if (named_left[queue*5+:5] == '0 || covered != '0 || surplus != '0)
+          report_legal = 1'b0;
+      end
+    end
+
+    for (int queue = 0; queue < 64; queue++) begin
+      logic [6:0] cells;
+      cells = lm_head_cells[queue*7+:7];
+      if (lm_head_valid[queue]) begin
+        if (named_left[queue*5+:5] != '0 || surplus_last[queue] || cells == '0 || cells > 7'd72)
+          head_legal = 1'b0;
+        if (head_in_window[queue] ? cells != bottom_cells[queue*7+:7] :
+            NW'(cells) > outside[queue*NW+:NW])
+          head_legal = 1'b0;
+      end
+    end
+
     for (int port = 0; port < 8; port++) begin
-      if (occ_start_valid[port]) begin
-        started = started + SUM_W'(occ_start_cells[port*7+:7]);
-        if (occ_start_queue[port*6+:6] == report_queue) report_started = occ_start_cells[port*7+:7];
-      end
+      if (start_pending[port] &&
+          (!dq_start_req[port] || dq_start_class[port*3+:3] != start_pending_class[port*3+:3]))
+        start_legal = 1'b0;
+      if (m_deq_valid[port] && m_deq_ready[port] && !m_deq_empty[port] &&
+          started_left[port*NW+:NW] == '0)
+        read_legal = 1'b0;
     end
   end
 
-  // claim ledger as the interface defines it
-  logic [NW-1:0] ledger[QUEUES];
-  wire [NW-1:0] report_ledger = ledger[report_queue];
-  wire [NW-1:0] report_use = (NW'(report_cells) < report_ledger) ? NW'(report_cells) :
-      report_ledger;
+  m_commit :
+  assume property (@(posedge clk) disable iff (!rst_n) commit_legal);
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      dequeue_out <= '0;
-      evict_out   <= '0;
-      for (int queue = 0; queue < QUEUES; queue++) ledger[queue] <= '0;
-    end else begin
-      dequeue_out <= dequeue_out + started - SUM_W'(fc_credit_dequeue);
-      evict_out <= evict_out + (po_report_valid[0] ? SUM_W'(report_cells) : '0) -
-          SUM_W'(fc_credit_evict);
-      for (int queue = 0; queue < QUEUES; queue++) begin
-        logic [NW-1:0] value;
-        value = ledger[queue];
-        for (int lane = 0; lane < LANES; lane++) begin
-          if (adm_claim_valid[lane] && adm_claim_port[lane*3+:3] == queue[5:3])
-            value = value + NW'(adm_claim_take[lane*56+queue[2:0]*7+:7]);
-        end
-        if (po_report_valid[0] && report_queue == queue[5:0]) value = value - report_use;
-        ledger[queue] <= value;
-      end
-    end
-  end
+  m_report :
+  assume property (@(posedge clk) disable iff (!rst_n) report_legal);
 
-  logic [SUM_W-1:0] len_total;
+  m_head :
+  assume property (@(posedge clk) disable iff (!rst_n) head_legal);
 
-  always_comb begin
-    len_total = '0;
-    for (int queue = 0; queue < QUEUES; queue++)
-    len_total = len_total + SUM_W'(occ_queue_len[queue*NW+:NW]);
-  end
+  m_start :
+  assume property (@(posedge clk) disable iff (!rst_n) start_legal);
 
-  wire [SUM_W-1:0] accounted = SUM_W'(adm_free_count) + len_total + dequeue_out + evict_out;
+  m_read :
+  assume property (@(posedge clk) disable iff (!rst_n) read_legal);
 
-  // legal environment
-  m_report_lane :
-  assume property (@(posedge clk) disable iff (!rst_n) po_report_valid[3:1] == '0);
-
-  m_report_legal :
-  assume property (@(posedge clk) disable iff (!rst_n)
-      po_report_valid[0] |-> adm_claim_pending[report_queue] && report_cells != '0 &&
-      SUM_W'(report_cells) + SUM_W'(report_started) <= SUM_W'(report_claim) + SUM_W'(report_elig));
-
-  m_credit_legal :
-  assume property (@(posedge clk) disable iff (!rst_n)
-      SUM_W'(fc_credit_dequeue) <= dequeue_out && SUM_W'(fc_credit_evict) <= evict_out);
-
-  // free count and conservation of cells
+  // free budget
   a_free_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_free_count <= NUM_CELLS);
+  assert property (@(posedge clk) disable iff (!rst_n) free_ok);
 
   a_conserved :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      accounted == SUM_W'(NUM_CELLS) + SUM_W'(pending_claimed_reg));
+  assert property (@(posedge clk) disable iff (!rst_n) conserved_ok);
 
-  // per-queue counts and the ledger
-  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
-    a_elig_in_len :
-    assert property (@(posedge clk) disable iff (!rst_n)
-        occ_queue_elig[queue*NW+:NW] <= occ_queue_len[queue*NW+:NW] &&
-        occ_queue_len[queue*NW+:NW] <= NUM_CELLS);
+  a_counts :
+  assert property (@(posedge clk) disable iff (!rst_n) counts_ok);
 
-    a_ledger :
-    assert property (@(posedge clk) disable iff (!rst_n) claim_reg[queue*NW+:NW] == ledger[queue]);
-  end
-
-  // the surplus of a report is what the ledger does not cover
-  a_surplus :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      po_report_valid[0] |-> adm_surplus_valid[0] == (NW'(report_cells) > report_ledger) &&
-      (!adm_surplus_valid[0] || NW'(adm_surplus_cells[6:0]) == NW'(report_cells) - report_use));
-
-  a_surplus_lanes :
-  assert property (@(posedge clk) disable iff (!rst_n) adm_surplus_valid[3:1] == '0);
-
-  // a verdict two cycles after each accepted descriptor, and only then
+  // verdicts exactly four cycles after each accepted descriptor
   a_decided :
   assert property (@(posedge clk) disable iff (!rst_n) adm_stat_valid == $past(
-      s_desc_valid & s_desc_ready
+      s_desc_valid & s_desc_ready, 3
   ));
 
   a_verdict :
   assert property (@(posedge clk) disable iff (!rst_n) m_verdict_valid == $past(
-      s_desc_valid & s_desc_ready, 2
+      s_desc_valid & s_desc_ready, 4
   ));
 
-endmodule
+  // claims and regions
+  a_named_once :
+  assert property (@(posedge clk) disable iff (!rst_n) named_ok);
 
-bind sbm_admit sbm_admit_sva #(
-    .NUM_CELLS(NUM_CELLS)
-) u_admit_sva (
-    .clk                (clk),
-    .rst_n              (rst_n),
-    .s_desc_valid       (s_desc_valid),
-    .s_desc_ready       (s_desc_ready),
-    .m_verdict_valid    (m_verdict_valid),
-    .adm_stat_valid     (adm_stat_valid),
-    .occ_queue_len      (occ_queue_len),
-    .occ_queue_elig     (occ_queue_elig),
-    .occ_start_valid    (occ_start_valid),
-    .occ_start_queue    (occ_start_queue),
-    .occ_start_cells    (occ_start_cells),
-    .po_report_valid    (po_report_valid),
-    .po_report_queue    (po_report_queue),
-    .po_report_cells    (po_report_cells),
-    .fc_credit_dequeue  (fc_credit_dequeue),
-    .fc_credit_evict    (fc_credit_evict),
-    .adm_claim_valid    (adm_claim_valid),
-    .adm_claim_port     (adm_claim_port),
-    .adm_claim_take     (adm_claim_take),
-    .adm_surplus_valid  (adm_surplus_valid),
-    .adm_surplus_cells  (adm_surplus_cells),
-    .adm_claim_pending  (adm_claim_pending),
-    .adm_free_count     (adm_free_count),
-    .claim_reg          (claim_reg),
-    .pending_claimed_reg(pending_claimed_reg)
-);
+  a_start_below :
+  assert property (@(posedge clk) disable iff (!rst_n) start_ok);
+
+  a_region :
+  assert property (@(posedge clk) disable iff (!rst_n) region_ok);
+
+endmodule

@@ -1,88 +1,68 @@
 `include "sbm_defs.vh"
 
 module sbm_link_mem_formal #(
+    parameter int PIPES = 1,
     parameter int NUM_CELLS = 16,
     parameter int CELL_W = $clog2(NUM_CELLS),
     parameter int RUN_W = `SBM_RUN_W(CELL_W),
     parameter int FREE_W = `SBM_FREE_W(CELL_W)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [         3:0] tr_append_valid,
-    input logic [         7:0] tr_append_count,
-    input logic [4*CELL_W-1:0] tr_append_cell0,
-    input logic [4*CELL_W-1:0] tr_append_cell1,
-    input logic [         3:0] tr_append_last,
-    input logic [        23:0] tr_append_queue,
-    input logic [        55:0] tr_append_length,
-    input logic [         7:0] dq_detach_valid,
-    input logic [        23:0] dq_detach_class,
-    input logic [         7:0] dq_read_valid,
-    input logic [8*CELL_W-1:0] dq_read_addr,
-    input logic                po_evict_valid,
-    input logic [         5:0] po_evict_queue
+    input logic       clk,
+    input logic       rst_n,
+    input logic [PIPES-1:0] append_valid,
+    input logic [PIPES-1:0] append_two,
+    input logic [3*PIPES-1:0] append_size,
+    input logic [PIPES-1:0] append_pick,
+    input logic [1:0] start_request,
+    input logic       read_request,
+    input logic       walk_request,
+    input logic       walk_pick,
+    input logic [NUM_CELLS-1:0] walk_mask,
+    input logic [6:0] walk_beyond,
+    input logic [4:0] walk_seq,
+    input logic       run_ready
 );
 
-  logic [        3:0] lm_append_ready;
-  logic [        3:0] lm_commit_valid;
-  logic [       23:0] lm_commit_queue;
-  logic [       27:0] lm_commit_cells;
-  logic [       63:0] lm_head_valid;
-  logic [   64*7-1:0] lm_head_cells;
-  logic [        7:0] lm_detach_done;
-  logic [       13:0] lm_detach_length;
-  logic [  RUN_W-1:0] lm_detach_first;
-  logic [ CELL_W-1:0] lm_detach_first_cell;
-  logic [ CELL_W-1:0] lm_detach_last_cell;
-  logic [  RUN_W-1:0] lm_detach_last;
-  logic [        7:0] lm_read_ready;
-  logic [        7:0] lm_read_valid;
-  logic [8*RUN_W-1:0] lm_read_data;
-  logic               lm_evict_ready;
-  logic               lm_evict_run_valid;
-  logic [ FREE_W-1:0] lm_evict_run;
-  logic               lm_evict_run_first;
-  logic [        6:0] lm_evict_cells;
+  localparam int CELLS = NUM_CELLS;
+  localparam int LEN_W = `SBM_LEN_W;
+  localparam int SEQ_W = `SBM_SEQ_W;
+  localparam int GHOST_SEQ_W = 5;
 
-  sbm_link_mem #(
-      .NUM_CELLS(NUM_CELLS)
-  ) dut (
-      .clk                 (clk),
-      .rst_n               (rst_n),
-      .lm_append_ready     (lm_append_ready),
-      .tr_append_valid     (tr_append_valid),
-      .tr_append_count     (tr_append_count),
-      .tr_append_cell0     (tr_append_cell0),
-      .tr_append_cell1     (tr_append_cell1),
-      .tr_append_last      (tr_append_last),
-      .tr_append_queue     (tr_append_queue),
-      .tr_append_length    (tr_append_length),
-      .lm_commit_valid     (lm_commit_valid),
-      .lm_commit_queue     (lm_commit_queue),
-      .lm_commit_cells     (lm_commit_cells),
-      .lm_head_valid       (lm_head_valid),
-      .lm_head_cells       (lm_head_cells),
-      .dq_detach_valid     (dq_detach_valid),
-      .dq_detach_class     (dq_detach_class),
-      .lm_detach_done      (lm_detach_done),
-      .lm_detach_length    (lm_detach_length),
-      .lm_detach_first     (lm_detach_first),
-      .lm_detach_first_cell(lm_detach_first_cell),
-      .lm_detach_last_cell (lm_detach_last_cell),
-      .lm_detach_last      (lm_detach_last),
-      .dq_read_valid       (dq_read_valid),
-      .dq_read_addr        (dq_read_addr),
-      .lm_read_ready       (lm_read_ready),
-      .lm_read_valid       (lm_read_valid),
-      .lm_read_data        (lm_read_data),
-      .po_evict_valid      (po_evict_valid),
-      .po_evict_queue      (po_evict_queue),
-      .lm_evict_ready      (lm_evict_ready),
-      .lm_evict_run_valid  (lm_evict_run_valid),
-      .lm_evict_run        (lm_evict_run),
-      .lm_evict_run_first  (lm_evict_run_first),
-      .lm_evict_cells      (lm_evict_cells)
-  );
+  // two queues on two ports; index 0 or 1 stands for the queue below
+  localparam logic [5:0] QUEUE_A = 6'd0;
+  localparam logic [5:0] QUEUE_B = 6'd9;
+
+  // packets of up to five cells, so packets of three runs occur
+  localparam int MAX_PACKET_CELLS = 5;
+
+  // packet record fields
+  localparam int REC_W = SEQ_W + 4 * CELL_W + 2 * `SBM_RUN_COUNT_W + LEN_W;
+  localparam int LENGTH_LSB = 0;
+  localparam int NEXT_LSB = LEN_W + 2 * `SBM_RUN_COUNT_W + 2 * CELL_W;
+  localparam int PREV_LSB = NEXT_LSB + CELL_W;
+  localparam int SEQ_LSB = PREV_LSB + CELL_W;
+
+  // ghost packet states
+  localparam logic [2:0] PACKET_NONE = 3'd0;
+  localparam logic [2:0] PACKET_SENT = 3'd1;
+  localparam logic [2:0] PACKET_SPLICED = 3'd2;
+  localparam logic [2:0] PACKET_STARTED = 3'd3;
+  localparam logic [2:0] PACKET_EVICTED = 3'd4;
+
+  function automatic logic [5:0] queue_of(input logic side);
+    queue_of = side ? QUEUE_B : QUEUE_A;
+  endfunction
+
+  function automatic logic [6:0] length_cells(input logic [LEN_W-1:0] length);
+    length_cells = length[LEN_W-1:`SBM_CELL_SHIFT] + 7'(|length[`SBM_CELL_SHIFT-1:0]);
+  endfunction
+
+  function automatic logic [CELL_W-1:0] lowest(input logic [CELLS-1:0] set);
+    lowest = '0;
+    for (int slot = CELLS - 1; slot >= 0; slot--) begin
+      if (set[slot]) lowest = CELL_W'(slot);
+    end
+  endfunction
 
   // one reset at the start
   logic init_reg = 1'b1;
@@ -95,45 +75,619 @@ module sbm_link_mem_formal #(
       else assume (rst_n);
   end
 
-  // lock holders and the starts of this cycle
-  wire commit_busy = dut.commit_busy;
-  wire detach_busy = dut.detach_busy;
-  wire walk_busy = dut.walk_busy;
-  wire [5:0] commit_queue = dut.commit_queue;
-  wire [5:0] detach_queue = dut.detach_queue;
-  wire [5:0] walk_queue = dut.walk_queue;
-  wire commit_start = dut.commit_start;
-  wire walk_start = dut.walk_start;
-  wire detach_start = dut.detach_start;
-  wire [5:0] commit_pick_queue = dut.commit_pick_queue;
-  wire [5:0] detach_pick_queue = dut.detach_pick_queue;
+  // ghost packets, under their first cell
+  logic [            2:0] packet_state   [CELLS];
+  logic                   packet_queue   [CELLS];
+  logic [GHOST_SEQ_W-1:0] packet_seq     [CELLS];
+  logic [            2:0] packet_cells   [CELLS];
 
-  always @(posedge clk) begin
-    if (!init_reg) begin
-      // holders never share a queue
-      if (commit_busy && detach_busy) assert (commit_queue != detach_queue);
-      if (commit_busy && walk_busy) assert (commit_queue != walk_queue);
-      if (detach_busy && walk_busy) assert (detach_queue != walk_queue);
+  // cells are handed out in increasing order and not reused within the bound
+  logic [       CELL_W:0] next_cell;
+  logic [      CELLS-1:0] cell_used;
+  logic [     CELL_W-1:0] cell_owner     [CELLS];
+  logic [      CELLS-1:0] cell_returned;
 
-      // a splice starts only on a queue nobody holds or takes this cycle
-      if (commit_start) begin
-        assert (!(detach_busy && detach_queue == commit_pick_queue));
-        assert (!(walk_busy && walk_queue == commit_pick_queue));
-        assert (!(detach_start && detach_pick_queue == commit_pick_queue));
-        assert (!(walk_start && po_evict_queue == commit_pick_queue));
-      end
+  // packets being appended
+  logic [      PIPES-1:0] pipe_sending;
+  logic [     CELL_W-1:0] pipe_first     [PIPES];
+  logic [            2:0] pipe_done      [PIPES];
+  logic [            2:0] pipe_size      [PIPES];
+  logic                   pipe_queue     [PIPES];
 
-      // likewise a walk and a detach
-      if (walk_start) begin
-        assert (!(detach_busy && detach_queue == po_evict_queue));
-        assert (!(commit_busy && commit_queue == po_evict_queue));
-        assert (!(detach_start && detach_pick_queue == po_evict_queue));
-      end
-      if (detach_start) begin
-        assert (!(commit_busy && commit_queue == detach_pick_queue));
-        assert (!(walk_busy && walk_queue == detach_pick_queue));
+  // per queue
+  logic [GHOST_SEQ_W-1:0] commit_count   [    2];
+  logic [GHOST_SEQ_W-1:0] splice_count   [    2];
+
+  // the claim, its walk and the packet under eviction
+  logic                   command_wait_reg;
+  logic                   command_pick_reg;
+  logic [      CELLS-1:0] command_mask_reg;
+  logic [            6:0] command_beyond_reg;
+  logic [GHOST_SEQ_W-1:0] command_seq_reg;
+  logic                   walk_open_reg;
+  logic                   walk_queue_reg;
+  logic [            4:0] named_left_reg;
+  logic [            6:0] beyond_left_reg;
+  logic [GHOST_SEQ_W-1:0] walk_seq_reg;
+  logic                   runs_open_reg;
+  logic [     CELL_W-1:0] runs_owner_reg;
+  logic [            6:0] runs_cells_reg;
+  logic                   read_wait_reg;
+
+  // logical contents of the record ram, as queued for writing
+  logic [      REC_W-1:0] shadow_record  [CELLS];
+  logic [      CELLS-1:0] shadow_written;
+  logic                   read_check_reg;
+  logic                   read_written_reg;
+  logic [      REC_W-1:0] read_expected_reg;
+
+  logic [            3:0] lm_append_ready;
+
+  // appends: each pipe sends whole packets of the next cells
+  logic [          PIPES-1:0] beat_valid;
+  logic [          PIPES-1:0] beat_two;
+  logic [          PIPES-1:0] beat_last;
+  logic [          PIPES-1:0] beat_side;
+  logic [         CELL_W-1:0] beat_cell0     [PIPES];
+  logic [         CELL_W-1:0] beat_cell1     [PIPES];
+  logic [         CELL_W-1:0] beat_first     [PIPES];
+  logic [                2:0] beat_size      [PIPES];
+  logic [           CELL_W:0] beat_next;
+
+  always @* begin
+    beat_next = next_cell;
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      logic [2:0] left;
+      beat_size[pipe] = pipe_sending[pipe] ? pipe_size[pipe] : append_size[pipe*3+:3];
+      beat_side[pipe] = pipe_sending[pipe] ? pipe_queue[pipe] : append_pick[pipe];
+      left = beat_size[pipe] - (pipe_sending[pipe] ? pipe_done[pipe] : 3'd0);
+      beat_two[pipe] = append_two[pipe] && left >= 3'd2;
+      beat_last[pipe] = (left == (beat_two[pipe] ? 3'd2 : 3'd1));
+      beat_cell0[pipe] = beat_next[CELL_W-1:0];
+      beat_cell1[pipe] = beat_next[CELL_W-1:0] + 1'b1;
+      beat_first[pipe] = pipe_sending[pipe] ? pipe_first[pipe] : beat_cell0[pipe];
+      beat_valid[pipe] = append_valid[pipe] && !init_reg && lm_append_ready[pipe] &&
+          (beat_next + (beat_two[pipe] ? 2 : 1) <= CELLS);
+      if (beat_valid[pipe]) beat_next = beat_next + (beat_two[pipe] ? 2 : 1);
+      if (append_valid[pipe] && !pipe_sending[pipe]) begin
+        assume (append_size[pipe*3+:3] != 3'd0 && append_size[pipe*3+:3] <= 3'(MAX_PACKET_CELLS));
       end
     end
   end
+
+  // unit ports
+  logic [             63:0] lm_head_valid;
+  logic [         64*7-1:0] lm_head_cells;
+  logic [    64*CELL_W-1:0] lm_head_first_cell;
+  logic [        64*14-1:0] lm_head_length;
+  logic [         64*2-1:0] lm_head_first_count;
+  logic [    64*CELL_W-1:0] lm_head_second_cell;
+  logic [    64*CELL_W-1:0] lm_head_last_cell;
+  logic [         64*2-1:0] lm_head_last_count;
+  logic [             63:0] po_queue_busy;
+  logic [              7:0] lm_read_ready;
+  logic [              7:0] lm_read_valid;
+  logic [      8*RUN_W-1:0] lm_read_data;
+  logic                     po_walk_valid;
+  logic                     lm_walk_ready;
+  logic                     lm_walk_done;
+  logic                     lm_evict_run_valid;
+  logic [       FREE_W-1:0] lm_evict_run;
+  logic                     lm_evict_packet_valid;
+  logic [       CELL_W-1:0] lm_evict_packet_cell;
+  logic [              6:0] lm_evict_packet_cells;
+  logic [              3:0] tr_append_valid;
+  logic [              7:0] tr_append_count;
+  logic [     4*CELL_W-1:0] tr_append_cell0;
+  logic [     4*CELL_W-1:0] tr_append_cell1;
+  logic [              3:0] tr_append_last;
+  logic [             23:0] tr_append_queue;
+  logic [             55:0] tr_append_length;
+  wire                      read_valid = read_request || read_wait_reg;
+
+  always @* begin
+    tr_append_valid = '0;
+    tr_append_count = '0;
+    tr_append_cell0 = '0;
+    tr_append_cell1 = '0;
+    tr_append_last = '0;
+    tr_append_queue = '0;
+    tr_append_length = '0;
+    for (int pipe = 0; pipe < PIPES; pipe++) begin
+      tr_append_valid[pipe] = beat_valid[pipe];
+      tr_append_count[pipe*2+:2] = beat_two[pipe] ? 2'd2 : 2'd1;
+      tr_append_cell0[pipe*CELL_W+:CELL_W] = beat_cell0[pipe];
+      tr_append_cell1[pipe*CELL_W+:CELL_W] = beat_cell1[pipe];
+      tr_append_last[pipe] = beat_last[pipe];
+      tr_append_queue[pipe*6+:6] = queue_of(beat_side[pipe]);
+      tr_append_length[pipe*LEN_W+:LEN_W] = {beat_size[pipe], 7'd0};
+    end
+  end
+
+  // one walk at a time, its queue busy from the cycle after the command to
+  // the unlink, as the push-out engine holds it
+  wire  [CELL_W-1:0] command_first;
+  logic [       4:0] walk_named;
+
+  assign po_walk_valid = !init_reg && !walk_open_reg && walk_request;
+  assign po_queue_busy = walk_open_reg ? (64'd1 << queue_of(walk_queue_reg)) : 64'd0;
+
+  sbm_link_mem #(
+      .NUM_CELLS(NUM_CELLS)
+  ) dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .lm_append_ready      (lm_append_ready),
+      .tr_append_valid      (tr_append_valid),
+      .tr_append_count      (tr_append_count),
+      .tr_append_cell0      (tr_append_cell0),
+      .tr_append_cell1      (tr_append_cell1),
+      .tr_append_last       (tr_append_last),
+      .tr_append_queue      (tr_append_queue),
+      .tr_append_length     (tr_append_length),
+      .lm_head_valid        (lm_head_valid),
+      .lm_head_cells        (lm_head_cells),
+      .lm_head_first_cell   (lm_head_first_cell),
+      .lm_head_length       (lm_head_length),
+      .lm_head_first_count  (lm_head_first_count),
+      .lm_head_second_cell  (lm_head_second_cell),
+      .lm_head_last_cell    (lm_head_last_cell),
+      .lm_head_last_count   (lm_head_last_count),
+      .occ_start_valid      ({6'd0, start_request}),
+      .occ_start_queue      ({36'd0, QUEUE_B, QUEUE_A}),
+      .po_queue_busy        (po_queue_busy),
+      .dq_read_valid        ({7'd0, read_valid}),
+      .dq_read_addr         ({(8 * CELL_W) {1'b0}}),
+      .lm_read_ready        (lm_read_ready),
+      .lm_read_valid        (lm_read_valid),
+      .lm_read_data         (lm_read_data),
+      .po_walk_valid        (po_walk_valid),
+      .lm_walk_ready        (lm_walk_ready),
+      .po_walk_queue        (queue_of(walk_pick)),
+      .po_walk_named        (walk_named),
+      .po_walk_beyond       (walk_beyond),
+      .po_walk_first        (command_first),
+      .po_walk_seq          ({11'd0, walk_seq}),
+      .lm_walk_done         (lm_walk_done),
+      .lm_evict_run_valid   (lm_evict_run_valid),
+      .po_evict_run_ready   (run_ready),
+      .lm_evict_run         (lm_evict_run),
+      .lm_evict_packet_valid(lm_evict_packet_valid),
+      .lm_evict_packet_cell (lm_evict_packet_cell),
+      .lm_evict_packet_cells(lm_evict_packet_cells)
+  );
+
+  // internal state of the unit
+  wire              splice = dut.splice;
+  wire [       5:0] splice_queue = dut.splice_queue;
+  wire [CELL_W-1:0] splice_cell = dut.splice_first_cell;
+  wire [      63:0] present = dut.u_queues.present_reg;
+  wire [      63:0] pending = dut.u_queues.pending_reg;
+  wire              detach_apply = dut.u_queues.detach_apply;
+  wire [       5:0] detach_queue = dut.u_queues.detach_queue;
+  wire              unlink = dut.u_queues.unlink;
+  wire [       5:0] unlink_queue = dut.u_queues.unlink_queue;
+  wire [       2:0] record_push = dut.u_queues.push;
+  wire [CELL_W-1:0] push_pred_cell = dut.u_queues.unlink_pred_cell;
+  wire [ REC_W-1:0] push_pred_record = dut.u_queues.pred_record;
+  wire [CELL_W-1:0] push_succ_cell = dut.u_queues.unlink_succ_cell;
+  wire [ REC_W-1:0] push_succ_record = dut.u_queues.succ_record;
+  wire [CELL_W-1:0] push_tail_cell = dut.u_queues.before_tail;
+  wire [ REC_W-1:0] push_tail_record = dut.u_queues.old_tail_record;
+  wire              record_read = dut.u_queues.record_read;
+  wire [CELL_W-1:0] record_read_addr = dut.u_queues.u_record_ram.addr;
+  wire [ REC_W-1:0] record_read_data = dut.u_queues.ram_read_data;
+  wire [CELL_W-1:0] head_cell        [2];
+  wire [ REC_W-1:0] head_record      [2];
+  wire [CELL_W-1:0] tail_cell        [2];
+  wire [ REC_W-1:0] tail_record      [2];
+  wire [ SEQ_W-1:0] splice_seq       [2];
+
+  wire [64*REC_W-1:0] head_records = dut.u_queues.head_record_reg;
+  wire [64*REC_W-1:0] tail_records = dut.u_queues.tail_record_reg;
+
+  assign head_cell[0]   = dut.u_queues.head_cell_reg[QUEUE_A];
+  assign head_cell[1]   = dut.u_queues.head_cell_reg[QUEUE_B];
+  assign head_record[0] = head_records[QUEUE_A*REC_W+:REC_W];
+  assign head_record[1] = head_records[QUEUE_B*REC_W+:REC_W];
+  assign tail_cell[0]   = dut.u_queues.tail_cell_reg[QUEUE_A];
+  assign tail_cell[1]   = dut.u_queues.tail_cell_reg[QUEUE_B];
+  assign tail_record[0] = tail_records[QUEUE_A*REC_W+:REC_W];
+  assign tail_record[1] = tail_records[QUEUE_B*REC_W+:REC_W];
+  assign splice_seq[0]  = dut.u_queues.splice_seq_reg[QUEUE_A];
+  assign splice_seq[1]  = dut.u_queues.splice_seq_reg[QUEUE_B];
+
+  // commit order: with one pipe, cells are handed out in the order packets
+  // commit, so the order of first cells is the commit order
+  logic [CELLS-1:0] older[CELLS];
+
+  always @* begin
+    for (int slot = 0; slot < CELLS; slot++) begin
+      for (int other = 0; other < CELLS; other++) begin
+        older[slot][other] = (PIPES == 1) ? (other < slot) : (packet_seq[other] < packet_seq[slot]);
+      end
+    end
+  end
+
+  // ghost queues: listed packets, oldest and newest, and neighbours
+  logic [CELLS-1:0] listed[2];
+  logic [CELLS-1:0] oldest[2];
+  logic [CELLS-1:0] newest[2];
+  logic [CELLS-1:0] below [CELLS];
+  logic [CELLS-1:0] pred  [CELLS];
+  logic [CELLS-1:0] succ  [CELLS];
+
+  always @* begin
+    for (int side = 0; side < 2; side++) begin
+      for (int slot = 0; slot < CELLS; slot++) begin
+        listed[side][slot] = (packet_state[slot] == PACKET_SPLICED) &&
+            (packet_queue[slot] == side[0]);
+      end
+    end
+    for (int slot = 0; slot < CELLS; slot++) begin
+      for (int other = 0; other < CELLS; other++) begin
+        below[slot][other] = (packet_state[other] == PACKET_SPLICED) &&
+            (packet_queue[other] == packet_queue[slot]) && older[slot][other];
+      end
+    end
+    for (int slot = 0; slot < CELLS; slot++) begin
+      for (int other = 0; other < CELLS; other++) begin
+        pred[slot][other] = below[slot][other] &&
+            ((below[slot] & ~below[other]) == (CELLS'(1) << other));
+        succ[slot][other] = below[other][slot] &&
+            ((below[other] & ~below[slot]) == (CELLS'(1) << slot));
+      end
+    end
+    for (int side = 0; side < 2; side++) begin
+      for (int slot = 0; slot < CELLS; slot++) begin
+        oldest[side][slot] = listed[side][slot] && (below[slot] == '0);
+        newest[side][slot] = listed[side][slot] &&
+            ((listed[side] & ~below[slot]) == (CELLS'(1) << slot));
+      end
+    end
+  end
+
+  // legal command: the k newest unstarted packets below S, as a mask, then
+  // x cells of whole packets below them; a start of the same cycle goes first
+  logic [CELLS-1:0] claimable;
+  logic [CELLS-1:0] claim_newest;
+  logic [CELLS-1:0] mask_closed;
+  logic [      7:0] cells_below_named;
+
+  always @* begin
+    walk_named = '0;
+    cells_below_named = '0;
+    for (int slot = 0; slot < CELLS; slot++) begin
+      claimable[slot] = (packet_state[slot] == PACKET_SENT ||
+                         packet_state[slot] == PACKET_SPLICED) &&
+          (packet_queue[slot] == walk_pick) && (packet_seq[slot] < walk_seq) &&
+          !(start_request[walk_pick] &&
+            lm_head_first_cell[queue_of(walk_pick)*CELL_W+:CELL_W] == CELL_W'(slot));
+    end
+    for (int slot = 0; slot < CELLS; slot++) begin
+      logic [CELLS-1:0] newer;
+      for (int other = 0; other < CELLS; other++) begin
+        newer[other] = claimable[other] && older[other][slot];
+      end
+      claim_newest[slot] = claimable[slot] && (newer == '0);
+      mask_closed[slot] = !walk_mask[slot] || ((newer & ~walk_mask) == '0);
+      walk_named = walk_named + 5'(walk_mask[slot]);
+      if (claimable[slot] && !walk_mask[slot])
+        cells_below_named = cells_below_named + 8'(packet_cells[slot]);
+    end
+  end
+
+  assign command_first = lowest(claim_newest);
+
+  always @* begin
+    if (init_reg) assume (!walk_request && start_request == '0);
+    if (command_wait_reg) begin
+      assume (walk_request && walk_pick == command_pick_reg && walk_mask == command_mask_reg);
+      assume (walk_beyond == command_beyond_reg && walk_seq == command_seq_reg);
+    end
+    if (po_walk_valid) begin
+      assume (walk_seq <= commit_count[walk_pick]);
+      assume (walk_mask != '0 || walk_beyond != '0);
+      assume ((walk_mask & ~claimable) == '0);
+      assume (mask_closed == '1);
+      assume (8'(walk_beyond) <= cells_below_named);
+    end
+    for (int side = 0; side < 2; side++) begin
+      if (start_request[side]) assume (lm_head_valid[queue_of(side[0])]);
+    end
+  end
+
+  // the walk's next packet: the newest listed packet committed before S
+  logic [CELLS-1:0] walk_candidate;
+  logic [CELLS-1:0] walk_expected;
+
+  always @* begin
+    for (int slot = 0; slot < CELLS; slot++) begin
+      walk_candidate[slot] = listed[walk_queue_reg][slot] && (packet_seq[slot] < walk_seq_reg);
+    end
+    for (int slot = 0; slot < CELLS; slot++) begin
+      walk_expected[slot] = walk_candidate[slot] &&
+          ((walk_candidate & ~below[slot]) == (CELLS'(1) << slot));
+    end
+  end
+
+  // evicted runs and packets
+  wire [CELL_W-1:0] run_first = lm_evict_run[CELL_W-1:0];
+  wire [       1:0] run_extra = lm_evict_run[CELL_W+:2];
+  wire              run_take = lm_evict_run_valid && run_ready;
+  wire [CELL_W-1:0] run_owner = runs_open_reg ? runs_owner_reg : cell_owner[run_first];
+  logic [CELLS-1:0] run_cells;
+
+  always @* begin
+    run_cells = '0;
+    for (int step = 0; step < 4; step++) begin
+      if (step <= run_extra) run_cells = run_cells | (CELLS'(1) << (run_first + CELL_W'(step)));
+    end
+  end
+
+  wire [CELL_W-1:0] evict_cell = lm_evict_packet_cell;
+  wire [       6:0] evict_cells = 7'(packet_cells[evict_cell]);
+  wire              evict_named = (named_left_reg != '0);
+  wire [       6:0] evict_cover = (evict_cells < beyond_left_reg) ? evict_cells : beyond_left_reg;
+
+  // ghost updates
+  always @(posedge clk) begin
+    logic [GHOST_SEQ_W-1:0] commits[2];
+    if (!rst_n) begin
+      for (int slot = 0; slot < CELLS; slot++) begin
+        packet_state[slot] <= PACKET_NONE;
+      end
+      next_cell <= '0;
+      cell_used <= '0;
+      cell_returned <= '0;
+      shadow_written <= '0;
+      pipe_sending <= '0;
+      for (int side = 0; side < 2; side++) begin
+        commit_count[side] <= '0;
+        splice_count[side] <= '0;
+      end
+      command_wait_reg <= 1'b0;
+      walk_open_reg <= 1'b0;
+      runs_open_reg <= 1'b0;
+      read_wait_reg <= 1'b0;
+      read_check_reg <= 1'b0;
+    end else begin
+      next_cell <= beat_next;
+
+      // appends, and commits in pipe order
+      commits[0] = commit_count[0];
+      commits[1] = commit_count[1];
+      for (int pipe = 0; pipe < PIPES; pipe++) begin
+        if (beat_valid[pipe]) begin
+          cell_used[beat_cell0[pipe]] <= 1'b1;
+          cell_owner[beat_cell0[pipe]] <= beat_first[pipe];
+          if (beat_two[pipe]) begin
+            cell_used[beat_cell1[pipe]] <= 1'b1;
+            cell_owner[beat_cell1[pipe]] <= beat_first[pipe];
+          end
+          pipe_sending[pipe] <= !beat_last[pipe];
+          pipe_first[pipe] <= beat_first[pipe];
+          pipe_size[pipe] <= beat_size[pipe];
+          pipe_queue[pipe] <= beat_side[pipe];
+          pipe_done[pipe] <= (pipe_sending[pipe] ? pipe_done[pipe] : 3'd0) +
+              (beat_two[pipe] ? 3'd2 : 3'd1);
+          if (beat_last[pipe]) begin
+            packet_state[beat_first[pipe]] <= PACKET_SENT;
+            packet_queue[beat_first[pipe]] <= beat_side[pipe];
+            packet_seq[beat_first[pipe]] <= commits[beat_side[pipe]];
+            packet_cells[beat_first[pipe]] <= beat_size[pipe];
+            shadow_written[beat_first[pipe]] <= 1'b0;
+            commits[beat_side[pipe]] = commits[beat_side[pipe]] + 1'b1;
+          end
+        end
+      end
+      commit_count[0] <= commits[0];
+      commit_count[1] <= commits[1];
+
+      if (splice) begin
+        packet_state[splice_cell] <= PACKET_SPLICED;
+        splice_count[splice_queue == QUEUE_B] <= splice_count[splice_queue == QUEUE_B] + 1'b1;
+      end
+
+      // starts
+      for (int side = 0; side < 2; side++) begin
+        if (start_request[side]) begin
+          logic [CELL_W-1:0] head;
+          head = lm_head_first_cell[queue_of(side[0])*CELL_W+:CELL_W];
+          packet_state[head] <= PACKET_STARTED;
+          for (int slot = 0; slot < CELLS; slot++) begin
+            if (cell_used[slot] && cell_owner[slot] == head) begin
+              cell_used[slot] <= 1'b0;
+            end
+          end
+        end
+      end
+
+      // claims and walks
+      command_wait_reg <= po_walk_valid && !lm_walk_ready;
+      command_pick_reg <= walk_pick;
+      command_mask_reg <= walk_mask;
+      command_beyond_reg <= walk_beyond;
+      command_seq_reg <= walk_seq;
+      if (po_walk_valid && lm_walk_ready) begin
+        walk_open_reg <= 1'b1;
+        walk_queue_reg <= walk_pick;
+        named_left_reg <= walk_named;
+        beyond_left_reg <= walk_beyond;
+        walk_seq_reg <= walk_seq;
+      end
+
+      if (run_take) begin
+        runs_open_reg  <= 1'b1;
+        runs_owner_reg <= run_owner;
+        runs_cells_reg <= (runs_open_reg ? runs_cells_reg : 7'd0) + 7'(run_extra) + 7'd1;
+        cell_returned  <= cell_returned | run_cells;
+      end
+
+      if (lm_evict_packet_valid) begin
+        runs_open_reg <= 1'b0;
+        packet_state[evict_cell] <= PACKET_EVICTED;
+        if (evict_named) named_left_reg <= named_left_reg - 1'b1;
+        else beyond_left_reg <= beyond_left_reg - evict_cover;
+        for (int slot = 0; slot < CELLS; slot++) begin
+          if (cell_used[slot] && cell_owner[slot] == evict_cell) begin
+            cell_used[slot] <= 1'b0;
+          end
+        end
+      end
+
+      if (lm_walk_done) walk_open_reg <= 1'b0;
+
+      // a dequeue port's run read, held until taken
+      read_wait_reg <= read_valid && !lm_read_ready[0];
+
+      // record writes as queued, in queue order
+      if (record_push[0]) begin
+        shadow_record[push_pred_cell]  <= push_pred_record;
+        shadow_written[push_pred_cell] <= 1'b1;
+      end
+      if (record_push[1]) begin
+        shadow_record[push_succ_cell]  <= push_succ_record;
+        shadow_written[push_succ_cell] <= 1'b1;
+      end
+      if (record_push[2]) begin
+        shadow_record[push_tail_cell]  <= push_tail_record;
+        shadow_written[push_tail_cell] <= 1'b1;
+      end
+      read_check_reg <= record_read;
+      read_written_reg <= shadow_written[record_read_addr];
+      read_expected_reg <= shadow_record[record_read_addr];
+    end
+  end
+
+  // the record of a listed packet: head and tail from registers, the rest
+  // as written to the ram
+  function automatic logic [REC_W-1:0] record_of(input logic side, input logic [CELL_W-1:0] slot);
+    if (slot == head_cell[side]) record_of = head_record[side];
+    else if (slot == tail_cell[side]) record_of = tail_record[side];
+    else record_of = shadow_record[slot];
+  endfunction
+
+  // properties
+  always @(posedge clk) begin
+    if (!init_reg && rst_n) begin
+`ifdef CHECK_ORDER
+      // splices in commit order, each packet once
+      if (splice) begin
+        assert (splice_queue == QUEUE_A || splice_queue == QUEUE_B);
+        assert (packet_state[splice_cell] == PACKET_SENT);
+        assert (queue_of(packet_queue[splice_cell]) == splice_queue);
+        assert (packet_seq[splice_cell] == splice_count[splice_queue == QUEUE_B]);
+      end
+
+      // a start takes the oldest listed packet
+      for (int side = 0; side < 2; side++) begin
+        if (start_request[side]) begin
+          assert (oldest[side][lm_head_first_cell[queue_of(side[0])*CELL_W+:CELL_W]]);
+          assert (lm_head_cells[queue_of(side[0])*7+:7] ==
+              7'(packet_cells[lm_head_first_cell[queue_of(side[0])*CELL_W+:CELL_W]]));
+        end
+      end
+`endif
+
+`ifdef CHECK_WALK
+      // runs, events and the unlink belong to the open walk
+      if (lm_evict_run_valid) assert (walk_open_reg);
+      if (run_take) begin
+        assert ((run_cells & ~cell_used) == '0);
+        assert ((run_cells & cell_returned) == '0);
+        for (int slot = 0; slot < CELLS; slot++) begin
+          if (run_cells[slot]) assert (cell_owner[slot] == run_owner);
+        end
+        assert (packet_state[run_owner] == PACKET_SPLICED);
+        assert (packet_queue[run_owner] == walk_queue_reg);
+        assert (packet_seq[run_owner] < walk_seq_reg);
+      end
+
+      if (lm_evict_packet_valid) begin
+        assert (walk_open_reg);
+        // a started packet is never walked
+        assert (packet_state[evict_cell] != PACKET_STARTED);
+        // nor one committed at or after S
+        assert (packet_seq[evict_cell] < walk_seq_reg);
+        // the newest listed packet below S, whole
+        assert (walk_expected[evict_cell]);
+        assert (lm_evict_packet_cells == evict_cells);
+        assert (runs_open_reg && runs_owner_reg == evict_cell && runs_cells_reg == evict_cells);
+        // named packets first, then beyond packets while cells are uncovered
+        if (!evict_named) assert (beyond_left_reg != '0);
+      end
+
+      if (lm_walk_done) begin
+        assert (walk_open_reg);
+        assert (named_left_reg == '0 && beyond_left_reg == '0);
+      end
+
+      // head advance, unlink and splice in one cycle
+      if (unlink) begin
+        assert (unlink_queue == queue_of(walk_queue_reg));
+        assert (!pending[unlink_queue]);
+        assert (!(start_request[0] && unlink_queue == QUEUE_A));
+        assert (!(start_request[1] && unlink_queue == QUEUE_B));
+        if (detach_apply) assert (detach_queue != unlink_queue);
+      end
+`endif
+
+`ifdef CHECK_ENDS
+      // settled queues: head and tail name the oldest and newest listed packets
+      for (int side = 0; side < 2; side++) begin
+        if (!pending[queue_of(side[0])] && !(walk_open_reg && walk_queue_reg == side[0])) begin
+          assert (present[queue_of(side[0])] == (listed[side] != '0));
+          for (int slot = 0; slot < CELLS; slot++) begin
+            if (oldest[side][slot]) assert (head_cell[side] == CELL_W'(slot));
+            if (newest[side][slot]) assert (tail_cell[side] == CELL_W'(slot));
+          end
+          assert (splice_seq[side] == SEQ_W'(splice_count[side]));
+        end
+      end
+`endif
+
+`ifdef CHECK_LINKS
+      // record reads return what was written
+      if (read_check_reg) begin
+        assert (read_written_reg);
+        assert (record_read_data == read_expected_reg);
+      end
+
+      // settled queues: every record links its neighbours
+      for (int side = 0; side < 2; side++) begin
+        if (!pending[queue_of(side[0])] && !(walk_open_reg && walk_queue_reg == side[0])) begin
+          for (int slot = 0; slot < CELLS; slot++) begin
+            if (listed[side][slot]) begin
+              logic [REC_W-1:0] record;
+              record = record_of(side[0], CELL_W'(slot));
+              assert (record[SEQ_LSB+:SEQ_W] == SEQ_W'(packet_seq[slot]));
+              assert (length_cells(record[LENGTH_LSB+:LEN_W]) == 7'(packet_cells[slot]));
+              if (!oldest[side][slot]) assert (pred[slot][record[PREV_LSB+:CELL_W]]);
+              if (!newest[side][slot]) assert (succ[slot][record[NEXT_LSB+:CELL_W]]);
+            end
+          end
+        end
+      end
+`endif
+
+      // the ghost sequence numbers never wrap within the bound
+      assert (commit_count[0] != '1 && commit_count[1] != '1);
+    end
+  end
+
+`ifdef CHECK_COVER
+  // meetings the bound must reach
+  always @(posedge clk) begin
+    if (!init_reg && rst_n) begin
+      cover (splice && unlink && splice_queue == unlink_queue);
+      cover (splice && detach_apply && splice_queue == detach_queue);
+      cover (splice && detach_apply && unlink);
+      cover (unlink && dut.u_queues.succ_is_tail && splice && splice_queue == unlink_queue);
+      cover (lm_evict_packet_valid && !evict_named && evict_cells > beyond_left_reg);
+      cover (dut.u_walk.newest_spliced);
+    end
+  end
+`endif
 
 endmodule

@@ -1,68 +1,590 @@
-module sbm_link_mem_sva (
-    input logic       clk,
-    input logic       rst_n,
-    input logic       commit_busy,
-    input logic       detach_busy,
-    input logic       walk_busy,
-    input logic [5:0] commit_queue,
+`include "sbm_defs.vh"
+
+module sbm_link_mem_sva #(
+    parameter int NUM_CELLS = 65536,
+    parameter int CELL_W = $clog2(NUM_CELLS),
+    parameter int REC_W = `SBM_SEQ_W + 4 * CELL_W + 2 * `SBM_RUN_COUNT_W + `SBM_LEN_W
+) (
+    input logic clk,
+    input logic rst_n,
+
+    input logic [         3:0] tr_append_valid,
+    input logic [         7:0] tr_append_count,
+    input logic [4*CELL_W-1:0] tr_append_cell0,
+    input logic [4*CELL_W-1:0] tr_append_cell1,
+    input logic [         3:0] tr_append_last,
+    input logic [        23:0] tr_append_queue,
+    input logic [        55:0] tr_append_length,
+
+    input logic [          7:0] occ_start_valid,
+    input logic [         47:0] occ_start_queue,
+    input logic [         63:0] lm_head_valid,
+    input logic [64*CELL_W-1:0] lm_head_first_cell,
+    input logic [     64*7-1:0] lm_head_cells,
+
+    input logic              po_walk_valid,
+    input logic              lm_walk_ready,
+    input logic [       5:0] po_walk_queue,
+    input logic [       4:0] po_walk_named,
+    input logic [       6:0] po_walk_beyond,
+    input logic [CELL_W-1:0] po_walk_first,
+    input logic [      15:0] po_walk_seq,
+    input logic              lm_walk_done,
+
+    input logic              lm_evict_run_valid,
+    input logic              po_evict_run_ready,
+    input logic [CELL_W+1:0] lm_evict_run,
+    input logic              lm_evict_packet_valid,
+    input logic [CELL_W-1:0] lm_evict_packet_cell,
+    input logic [       6:0] lm_evict_packet_cells,
+
+    input logic              splice,
+    input logic [       5:0] splice_queue,
+    input logic [CELL_W-1:0] splice_first_cell,
+
+    input logic [      63:0] present,
+    input logic [      63:0] pending,
+    input logic [CELL_W-1:0] head_cell  [64],
+    input logic [64*REC_W-1:0] head_records,
+    input logic [CELL_W-1:0] tail_cell  [64],
+    input logic [64*REC_W-1:0] tail_records,
+    input logic [      15:0] splice_seq [64],
+
+    input logic       detach_apply,
     input logic [5:0] detach_queue,
-    input logic [5:0] walk_queue,
-    input logic       commit_start,
-    input logic       walk_start,
-    input logic       detach_start,
-    input logic [5:0] commit_pick_queue,
-    input logic [5:0] detach_pick_queue,
-    input logic [5:0] po_evict_queue
+    input logic       unlink,
+    input logic [5:0] unlink_queue,
+
+    input logic [       2:0] record_push,
+    input logic [CELL_W-1:0] push_pred_cell,
+    input logic [ REC_W-1:0] push_pred_record,
+    input logic [CELL_W-1:0] push_succ_cell,
+    input logic [ REC_W-1:0] push_succ_record,
+    input logic [CELL_W-1:0] push_tail_cell,
+    input logic [ REC_W-1:0] push_tail_record,
+    input logic              record_read,
+    input logic [CELL_W-1:0] record_read_addr,
+    input logic [ REC_W-1:0] record_read_data
 );
 
-  // holders never share a queue
-  a_commit_detach_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_busy && detach_busy |-> commit_queue != detach_queue);
+  localparam int CELLS = NUM_CELLS;
+  localparam int QUEUES = 64;
+  localparam int LEN_W = `SBM_LEN_W;
+  localparam int SEQ_W = `SBM_SEQ_W;
 
-  a_commit_walk_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_busy && walk_busy |-> commit_queue != walk_queue);
+  // packet record fields
+  localparam int LENGTH_LSB = 0;
+  localparam int NEXT_LSB = LEN_W + 2 * `SBM_RUN_COUNT_W + 2 * CELL_W;
+  localparam int PREV_LSB = NEXT_LSB + CELL_W;
+  localparam int SEQ_LSB = PREV_LSB + CELL_W;
 
-  a_detach_walk_apart :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      detach_busy && walk_busy |-> detach_queue != walk_queue);
+  // ghost packet states
+  localparam logic [2:0] PACKET_NONE = 3'd0;
+  localparam logic [2:0] PACKET_SENT = 3'd1;
+  localparam logic [2:0] PACKET_SPLICED = 3'd2;
+  localparam logic [2:0] PACKET_STARTED = 3'd3;
+  localparam logic [2:0] PACKET_EVICTED = 3'd4;
 
-  // a splice starts only on a queue nobody holds or takes this cycle
-  a_commit_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      commit_start |-> !(detach_busy && detach_queue == commit_pick_queue) &&
-      !(walk_busy && walk_queue == commit_pick_queue) &&
-      !(detach_start && detach_pick_queue == commit_pick_queue) &&
-      !(walk_start && po_evict_queue == commit_pick_queue));
+  function automatic logic [6:0] length_cells(input logic [LEN_W-1:0] length);
+    return length[LEN_W-1:`SBM_CELL_SHIFT] + 7'(|length[`SBM_CELL_SHIFT-1:0]);
+  endfunction
 
-  // likewise a walk and a detach
-  a_walk_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      walk_start |-> !(detach_busy && detach_queue == po_evict_queue) &&
-      !(commit_busy && commit_queue == po_evict_queue) &&
-      !(detach_start && detach_pick_queue == po_evict_queue));
+  // a is older than b in the modulo order of commit sequence numbers
+  function automatic bit seq_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
+    logic [SEQ_W-1:0] gap;
+    gap = b - a;
+    return gap != '0 && !gap[SEQ_W-1];
+  endfunction
 
-  a_detach_start_free :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      detach_start |-> !(commit_busy && commit_queue == detach_pick_queue) &&
-      !(walk_busy && walk_queue == detach_pick_queue));
+  // ghost packets, under their first cell
+  logic [      2:0] packet_state [CELLS];
+  logic [      5:0] packet_queue [CELLS];
+  logic [SEQ_W-1:0] packet_seq   [CELLS];
+  logic [      6:0] packet_cells [CELLS];
+
+  // cells: in use, owner, handed back by the current walk
+  logic [CELLS-1:0] cell_used;
+  logic [CELL_W-1:0] cell_owner[CELLS];
+  logic [CELLS-1:0] cell_returned;
+
+  // packets being appended
+  logic [       3:0] pipe_sending;
+  logic [CELL_W-1:0] pipe_first   [4];
+
+  // per queue: commits, splices, the listed packets and the committed ones in order
+  logic [SEQ_W-1:0] commit_count[QUEUES];
+  logic [SEQ_W-1:0] splice_count[QUEUES];
+  int unsigned listed[QUEUES][$];
+  int unsigned committed[QUEUES][$];
+
+  // views for the properties, rebuilt after every change
+  logic [CELL_W-1:0] expected_head [QUEUES];
+  logic [CELL_W-1:0] expected_tail [QUEUES];
+  logic [QUEUES-1:0] expected_any;
+  logic              walk_expected_valid;
+  logic [CELL_W-1:0] walk_expected_cell;
+
+  // the walk and the packet under eviction
+  logic              walk_open;
+  logic [       5:0] walk_queue;
+  logic [       4:0] named_left;
+  logic [       6:0] beyond_left;
+  logic [ SEQ_W-1:0] walk_seq;
+  logic              runs_open;
+  logic [CELL_W-1:0] runs_owner;
+  logic [       6:0] runs_cells;
+
+  // logical contents of the record ram, as queued for writing
+  logic [REC_W-1:0] shadow_record[CELLS];
+  logic [CELLS-1:0] shadow_written;
+  logic             read_check;
+  logic             read_written;
+  logic [REC_W-1:0] read_expected;
+
+  // results of the cycle's list walk and command check
+  logic [QUEUES-1:0] links_bad;
+  logic              command_legal;
+
+  // counts for the report
+  int walks = 0;
+  int evictions = 0;
+  int meet_splice_unlink = 0;
+  int meet_splice_detach = 0;
+  int meet_all = 0;
+
+  // queues whose list is not settled: a start or a walk is under way
+  wire [QUEUES-1:0] walking = walk_open ? (64'd1 << walk_queue) : 64'd0;
+  wire [QUEUES-1:0] settled = ~pending & ~walking;
+
+  logic [QUEUES-1:0] granted;
+
+  always_comb begin
+    granted = '0;
+    for (int port = 0; port < 8; port++) begin
+      if (occ_start_valid[port]) granted[occ_start_queue[port*6+:6]] = 1'b1;
+    end
+  end
+
+  // evicted run
+  wire [CELL_W-1:0] run_first = lm_evict_run[CELL_W-1:0];
+  wire [       1:0] run_extra = lm_evict_run[CELL_W+:2];
+  wire              run_take = lm_evict_run_valid && po_evict_run_ready;
+  wire [CELL_W-1:0] run_owner = runs_open ? runs_owner : cell_owner[run_first];
+  logic             run_ok;
+
+  always_comb begin
+    run_ok = (packet_state[run_owner] == PACKET_SPLICED) &&
+        (packet_queue[run_owner] == walk_queue) && seq_before(packet_seq[run_owner], walk_seq);
+    for (int step = 0; step < 4; step++) begin
+      logic [CELL_W-1:0] slot;
+      slot = run_first + CELL_W'(step);
+      if (step <= run_extra) begin
+        run_ok = run_ok && cell_used[slot] && !cell_returned[slot] && (cell_owner[slot] == run_owner);
+      end
+    end
+  end
+
+  wire evict_named = (named_left != '0);
+  wire [6:0] evict_cells = packet_cells[lm_evict_packet_cell];
+  wire [6:0] evict_cover = (evict_cells < beyond_left) ? evict_cells : beyond_left;
+
+  task automatic rebuild(input int queue);
+    expected_any[queue]  <= (listed[queue].size() != 0);
+    expected_head[queue] <= (listed[queue].size() != 0) ? CELL_W'(listed[queue][0]) : '0;
+    expected_tail[queue] <= (listed[queue].size() != 0) ? CELL_W'(listed[queue][$]) : '0;
+  endtask
+
+  function automatic void drop(input int queue, input int unsigned slot);
+    for (int index = 0; index < listed[queue].size(); index++) begin
+      if (listed[queue][index] == slot) begin
+        listed[queue].delete(index);
+        break;
+      end
+    end
+    for (int index = 0; index < committed[queue].size(); index++) begin
+      if (committed[queue][index] == slot) begin
+        committed[queue].delete(index);
+        break;
+      end
+    end
+  endfunction
+
+  // ghost updates, in the order of the cycle
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < CELLS; slot++) packet_state[slot] <= PACKET_NONE;
+      cell_used <= '0;
+      cell_returned <= '0;
+      shadow_written <= '0;
+      pipe_sending <= '0;
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        commit_count[queue] <= '0;
+        splice_count[queue] <= '0;
+        listed[queue].delete();
+        committed[queue].delete();
+      end
+      expected_any <= '0;
+      walk_open <= 1'b0;
+      runs_open <= 1'b0;
+      read_check <= 1'b0;
+      walk_expected_valid <= 1'b0;
+    end else begin
+      logic [SEQ_W-1:0] commits[QUEUES];
+      logic [QUEUES-1:0] touched;
+      commits = commit_count;
+      touched = '0;
+
+      // appends, and commits in pipe order
+      for (int pipe = 0; pipe < 4; pipe++) begin
+        if (tr_append_valid[pipe]) begin
+          logic [CELL_W-1:0] cell0;
+          logic [CELL_W-1:0] first;
+          logic [5:0] queue;
+          cell0 = tr_append_cell0[pipe*CELL_W+:CELL_W];
+          first = pipe_sending[pipe] ? pipe_first[pipe] : cell0;
+          queue = tr_append_queue[pipe*6+:6];
+          cell_used[cell0] <= 1'b1;
+          cell_owner[cell0] <= first;
+          cell_returned[cell0] <= 1'b0;
+          if (tr_append_count[pipe*2+:2] == 2'd2) begin
+            cell_used[tr_append_cell1[pipe*CELL_W+:CELL_W]] <= 1'b1;
+            cell_owner[tr_append_cell1[pipe*CELL_W+:CELL_W]] <= first;
+            cell_returned[tr_append_cell1[pipe*CELL_W+:CELL_W]] <= 1'b0;
+          end
+          pipe_first[pipe] <= first;
+          pipe_sending[pipe] <= !tr_append_last[pipe];
+          if (tr_append_last[pipe]) begin
+            packet_state[first] <= PACKET_SENT;
+            packet_queue[first] <= queue;
+            packet_seq[first] <= commits[queue];
+            packet_cells[first] <= length_cells(tr_append_length[pipe*LEN_W+:LEN_W]);
+            shadow_written[first] <= 1'b0;
+            committed[queue].push_back(first);
+            commits[queue] = commits[queue] + 1'b1;
+          end
+        end
+      end
+      commit_count <= commits;
+
+      if (splice) begin
+        packet_state[splice_first_cell] <= PACKET_SPLICED;
+        splice_count[splice_queue] <= splice_count[splice_queue] + 1'b1;
+        listed[splice_queue].push_back(splice_first_cell);
+        touched[splice_queue] = 1'b1;
+      end
+
+      // starts
+      for (int port = 0; port < 8; port++) begin
+        if (occ_start_valid[port]) begin
+          logic [5:0] queue;
+          logic [CELL_W-1:0] head;
+          queue = occ_start_queue[port*6+:6];
+          head = lm_head_first_cell[queue*CELL_W+:CELL_W];
+          packet_state[head] <= PACKET_STARTED;
+          for (int slot = 0; slot < CELLS; slot++) begin
+            if (cell_used[slot] && cell_owner[slot] == head) cell_used[slot] <= 1'b0;
+          end
+          drop(queue, head);
+          touched[queue] = 1'b1;
+        end
+      end
+
+      // walks
+      if (po_walk_valid && lm_walk_ready) begin
+        walk_open <= 1'b1;
+        walk_queue <= po_walk_queue;
+        named_left <= po_walk_named;
+        beyond_left <= po_walk_beyond;
+        walk_seq <= po_walk_seq;
+        walks++;
+      end
+
+      if (run_take) begin
+        runs_open <= 1'b1;
+        runs_owner <= run_owner;
+        runs_cells <= (runs_open ? runs_cells : 7'd0) + 7'(run_extra) + 7'd1;
+        for (int step = 0; step < 4; step++) begin
+          if (step <= run_extra) cell_returned[run_first+CELL_W'(step)] <= 1'b1;
+        end
+      end
+
+      if (lm_evict_packet_valid) begin
+        runs_open <= 1'b0;
+        packet_state[lm_evict_packet_cell] <= PACKET_EVICTED;
+        if (evict_named) named_left <= named_left - 1'b1;
+        else beyond_left <= beyond_left - evict_cover;
+        for (int slot = 0; slot < CELLS; slot++) begin
+          if (cell_used[slot] && cell_owner[slot] == lm_evict_packet_cell) cell_used[slot] <= 1'b0;
+        end
+        drop(walk_queue, lm_evict_packet_cell);
+        touched[walk_queue] = 1'b1;
+        evictions++;
+      end
+
+      if (lm_walk_done) walk_open <= 1'b0;
+
+      // record writes as queued, in queue order
+      if (record_push[0]) begin
+        shadow_record[push_pred_cell]  <= push_pred_record;
+        shadow_written[push_pred_cell] <= 1'b1;
+      end
+      if (record_push[1]) begin
+        shadow_record[push_succ_cell]  <= push_succ_record;
+        shadow_written[push_succ_cell] <= 1'b1;
+      end
+      if (record_push[2]) begin
+        shadow_record[push_tail_cell]  <= push_tail_record;
+        shadow_written[push_tail_cell] <= 1'b1;
+      end
+      read_check <= record_read;
+      read_written <= shadow_written[record_read_addr];
+      read_expected <= shadow_record[record_read_addr];
+
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        if (touched[queue]) rebuild(queue);
+      end
+
+      // the next packet the open walk must evict
+      begin
+        logic [5:0] queue;
+        logic [SEQ_W-1:0] seq;
+        logic open;
+        open = (walk_open && !lm_walk_done) || (po_walk_valid && lm_walk_ready);
+        queue = (po_walk_valid && lm_walk_ready) ? po_walk_queue : walk_queue;
+        seq = (po_walk_valid && lm_walk_ready) ? po_walk_seq : walk_seq;
+        walk_expected_valid <= 1'b0;
+        if (open) begin
+          for (int index = listed[queue].size() - 1; index >= 0; index--) begin
+            if (seq_before(packet_seq[listed[queue][index]], seq)) begin
+              walk_expected_valid <= 1'b1;
+              walk_expected_cell  <= CELL_W'(listed[queue][index]);
+              break;
+            end
+          end
+        end
+      end
+
+      // counts
+      if (splice && unlink && splice_queue == unlink_queue) meet_splice_unlink++;
+      if (splice && detach_apply && splice_queue == detach_queue) meet_splice_detach++;
+      if (splice && detach_apply && unlink) meet_all++;
+    end
+  end
+
+  // the record of a listed packet: head and tail from registers, the rest
+  // as written to the ram
+  function automatic logic [REC_W-1:0] record_of(input int queue, input int unsigned slot);
+    if (CELL_W'(slot) == head_cell[queue]) return head_records[queue*REC_W+:REC_W];
+    if (CELL_W'(slot) == tail_cell[queue]) return tail_records[queue*REC_W+:REC_W];
+    return shadow_record[slot];
+  endfunction
+
+  // mid-cycle: the lists of settled queues, and the legality of a command
+  always @(negedge clk) begin
+    links_bad = '0;
+    if (rst_n) begin
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        if (settled[queue]) begin
+          int count;
+          count = listed[queue].size();
+          for (int index = 0; index < count; index++) begin
+            int unsigned slot;
+            logic [REC_W-1:0] record;
+            slot = listed[queue][index];
+            record = record_of(queue, slot);
+            if (record[SEQ_LSB+:SEQ_W] != packet_seq[slot]) links_bad[queue] = 1'b1;
+            if (length_cells(record[LENGTH_LSB+:LEN_W]) != packet_cells[slot]) links_bad[queue] = 1'b1;
+            if (index > 0 && record[PREV_LSB+:CELL_W] != CELL_W'(listed[queue][index-1]))
+              links_bad[queue] = 1'b1;
+            if (index < count - 1 && record[NEXT_LSB+:CELL_W] != CELL_W'(listed[queue][index+1]))
+              links_bad[queue] = 1'b1;
+          end
+        end
+      end
+    end
+
+    // the k newest committed packets below S that are not started this cycle,
+    // the newest of them first, then at most the cells below them
+    command_legal = 1'b1;
+    if (rst_n && po_walk_valid) begin
+      int unsigned below[$];
+      int cells_below;
+      below.delete();
+      for (int index = 0; index < committed[po_walk_queue].size(); index++) begin
+        int unsigned slot;
+        slot = committed[po_walk_queue][index];
+        if (seq_before(packet_seq[slot], po_walk_seq) &&
+            !(granted[po_walk_queue] && CELL_W'(slot) == lm_head_first_cell[po_walk_queue*CELL_W+:CELL_W]))
+          below.push_back(slot);
+      end
+      cells_below = 0;
+      for (int index = 0; index + po_walk_named < below.size(); index++) begin
+        cells_below += packet_cells[below[index]];
+      end
+      if (po_walk_named == '0 && po_walk_beyond == '0) command_legal = 1'b0;
+      if (po_walk_named > below.size()) command_legal = 1'b0;
+      else if (po_walk_named != '0 && po_walk_first != CELL_W'(below[$])) command_legal = 1'b0;
+      if (po_walk_beyond > cells_below) command_legal = 1'b0;
+    end
+  end
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // legal environment
+  m_command_legal :
+  assume property (po_walk_valid |-> command_legal);
+
+  m_command_held :
+  assume property (po_walk_valid && !lm_walk_ready |=> po_walk_valid && $stable(
+      {po_walk_queue, po_walk_named, po_walk_beyond, po_walk_first, po_walk_seq}
+  ));
+
+  m_one_walk :
+  assume property (po_walk_valid |-> !walk_open);
+
+  for (genvar port = 0; port < 8; port++) begin : g_start
+    m_start_on_head :
+    assume property (occ_start_valid[port] |-> lm_head_valid[occ_start_queue[port*6+:6]]);
+
+    // a start takes the oldest listed packet
+    a_start_oldest :
+    assert property (occ_start_valid[port] |-> expected_any[occ_start_queue[port*6+:6]] &&
+        lm_head_first_cell[occ_start_queue[port*6+:6]*CELL_W+:CELL_W] ==
+        expected_head[occ_start_queue[port*6+:6]]);
+  end
+
+  // splices in commit order, each packet once
+  a_splice_sent :
+  assert property (splice |-> packet_state[splice_first_cell] == PACKET_SENT &&
+      packet_queue[splice_first_cell] == splice_queue);
+
+  a_splice_order :
+  assert property (splice |-> packet_seq[splice_first_cell] == splice_count[splice_queue]);
+
+  // runs, events and the unlink belong to the open walk
+  a_run_in_walk :
+  assert property (lm_evict_run_valid |-> walk_open);
+
+  a_run_cells :
+  assert property (run_take |-> run_ok);
+
+  a_evict_in_walk :
+  assert property (lm_evict_packet_valid |-> walk_open);
+
+  a_evict_not_started :
+  assert property (lm_evict_packet_valid |-> packet_state[lm_evict_packet_cell] != PACKET_STARTED);
+
+  a_evict_before_claim :
+  assert property (lm_evict_packet_valid |-> seq_before(packet_seq[lm_evict_packet_cell], walk_seq));
+
+  a_evict_newest :
+  assert property (lm_evict_packet_valid |-> walk_expected_valid &&
+      lm_evict_packet_cell == walk_expected_cell);
+
+  a_evict_whole :
+  assert property (lm_evict_packet_valid |-> lm_evict_packet_cells == evict_cells && runs_open &&
+      runs_owner == lm_evict_packet_cell && runs_cells == evict_cells);
+
+  a_evict_needed :
+  assert property (lm_evict_packet_valid && !evict_named |-> beyond_left != '0);
+
+  a_walk_complete :
+  assert property (lm_walk_done |-> walk_open && named_left == '0 && beyond_left == '0);
+
+  // head advance, unlink and splice in one cycle
+  a_unlink_walk_queue :
+  assert property (unlink |-> walk_open && unlink_queue == walk_queue);
+
+  a_unlink_no_start :
+  assert property (unlink |-> !pending[unlink_queue] && !granted[unlink_queue]);
+
+  a_unlink_apart :
+  assert property (unlink && detach_apply |-> detach_queue != unlink_queue);
+
+  // record reads return what was written
+  a_record_read :
+  assert property (read_check |-> read_written && record_read_data == read_expected);
+
+  // settled queues: head and tail name the oldest and newest listed packets,
+  // and every record links its neighbours
+  for (genvar queue = 0; queue < QUEUES; queue++) begin : g_queue
+    a_queue_ends :
+    assert property (settled[queue] |-> present[queue] == expected_any[queue] &&
+        (!expected_any[queue] || (head_cell[queue] == expected_head[queue] &&
+        tail_cell[queue] == expected_tail[queue])));
+
+    a_queue_seq :
+    assert property (settled[queue] |-> splice_seq[queue] == splice_count[queue]);
+
+    a_queue_links :
+    assert property (!links_bad[queue]);
+  end
+
+  final begin
+    $display("link memory checker: %0d walks, %0d evictions, splice beside unlink %0d, %0s %0d, %0s %0d",
+             walks, evictions, meet_splice_unlink, "splice beside head advance",
+             meet_splice_detach, "all three", meet_all);
+  end
 
 endmodule
 
-bind sbm_link_mem sbm_link_mem_sva u_link_mem_sva (
-    .clk              (clk),
-    .rst_n            (rst_n),
-    .commit_busy      (commit_busy),
-    .detach_busy      (detach_busy),
-    .walk_busy        (walk_busy),
-    .commit_queue     (commit_queue),
-    .detach_queue     (detach_queue),
-    .walk_queue       (walk_queue),
-    .commit_start     (commit_start),
-    .walk_start       (walk_start),
-    .detach_start     (detach_start),
-    .commit_pick_queue(commit_pick_queue),
-    .detach_pick_queue(detach_pick_queue),
-    .po_evict_queue   (po_evict_queue)
+bind sbm_link_mem sbm_link_mem_sva #(
+    .NUM_CELLS(NUM_CELLS),
+    .CELL_W   (CELL_W),
+    .REC_W    (REC_W)
+) u_link_mem_sva (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .tr_append_valid      (tr_append_valid),
+    .tr_append_count      (tr_append_count),
+    .tr_append_cell0      (tr_append_cell0),
+    .tr_append_cell1      (tr_append_cell1),
+    .tr_append_last       (tr_append_last),
+    .tr_append_queue      (tr_append_queue),
+    .tr_append_length     (tr_append_length),
+    .occ_start_valid      (occ_start_valid),
+    .occ_start_queue      (occ_start_queue),
+    .lm_head_valid        (lm_head_valid),
+    .lm_head_first_cell   (lm_head_first_cell),
+    .lm_head_cells        (lm_head_cells),
+    .po_walk_valid        (po_walk_valid),
+    .lm_walk_ready        (lm_walk_ready),
+    .po_walk_queue        (po_walk_queue),
+    .po_walk_named        (po_walk_named),
+    .po_walk_beyond       (po_walk_beyond),
+    .po_walk_first        (po_walk_first),
+    .po_walk_seq          (po_walk_seq),
+    .lm_walk_done         (lm_walk_done),
+    .lm_evict_run_valid   (lm_evict_run_valid),
+    .po_evict_run_ready   (po_evict_run_ready),
+    .lm_evict_run         (lm_evict_run),
+    .lm_evict_packet_valid(lm_evict_packet_valid),
+    .lm_evict_packet_cell (lm_evict_packet_cell),
+    .lm_evict_packet_cells(lm_evict_packet_cells),
+    .splice               (splice),
+    .splice_queue         (splice_queue),
+    .splice_first_cell    (splice_first_cell),
+    .present              (u_queues.present_reg),
+    .pending              (u_queues.pending_reg),
+    .head_cell            (u_queues.head_cell_reg),
+    .head_records         (u_queues.head_record_reg),
+    .tail_cell            (u_queues.tail_cell_reg),
+    .tail_records         (u_queues.tail_record_reg),
+    .splice_seq           (u_queues.splice_seq_reg),
+    .detach_apply         (u_queues.detach_apply),
+    .detach_queue         (u_queues.detach_queue),
+    .unlink               (u_queues.unlink),
+    .unlink_queue         (u_queues.unlink_queue),
+    .record_push          (u_queues.push),
+    .push_pred_cell       (u_queues.unlink_pred_cell),
+    .push_pred_record     (u_queues.pred_record),
+    .push_succ_cell       (u_queues.unlink_succ_cell),
+    .push_succ_record     (u_queues.succ_record),
+    .push_tail_cell       (u_queues.before_tail),
+    .push_tail_record     (u_queues.old_tail_record),
+    .record_read          (u_queues.record_read),
+    .record_read_addr     (u_queues.u_record_ram.addr),
+    .record_read_data     (u_queues.ram_read_data)
 );
