@@ -10,41 +10,50 @@ dequeues them. Two builds come from one RTL: SBM-PO (push-out) and SBM-DT
 (drop-tail Dynamic Threshold).
 
 ```
-                 descriptors x4                        APB4
-                      |                                  |
-                +-----v------+   claims   +----------+  +-----v-----+
- verdicts x4 <--| sbm_admit  |----------->| sbm_push |  | sbm_csr   |--> irq
-                | decisions  |<-----------| out      |  | sbm_stats |
-                +--+-----+---+  reports   +----+-----+  +-----------+
-        admitted   |     | deltas              | evict walks, events x4
-                   |  +--v------------+        |
-                   |  | sbm_occupancy |        |
-                   |  | counts, grants|        |
-                   |  +--^------------+        |
-          +--------v-----+  | starts    +------v--------+
-          | sbm_addr_tree|  |           | sbm_link_mem  |
-          | write seq x4 |--+---------->| runs, queues  |
-          +--^------+----+  appends     +--^------------+
-             |      |                      | detach, run reads
+                 descriptors x4                            APB4
+                      |                                      |
+                +-----v------+  claim records  +--------+ +-----v-----+
+ verdicts x4 <--| sbm_admit  |---------------->| sbm_   | | sbm_csr   |--> irq
+                | 4 exact    |<----------------| pushout| | sbm_stats |
+                | decisions  |  reports        +---+----+ +-----------+
+                +--+-----^---+                     | walks, events x4
+          admitted |     | state S(X-1)            |
+                   |  +--+-------------+           |
+                   |  | sbm_occupancy  | starts    |
+                   |  | lengths,windows|------+    |
+                   |  +--^-------------+      |    |
+          +--------v-----+  | commits   +------v----v---+
+          | sbm_addr_tree|--+---------->| sbm_link_mem  |
+          | 2 cells/pipe |  appends     | packet records|
+          +--^------+----+              +--^------------+
+             |      |                      | heads, run reads
    allocate  |      v m_wr x4           +--+----------+
           +--+-----------+   frees      | sbm_dequeue |--> m_deq x8
           |sbm_free_cells|<-------------| 8 ports     |<-- s_deq x8
-          +--------------+              +-------------+
+          |  16 banks    |              +-------------+
+          +--------------+
 ```
 
 ## Features
 
 - Four descriptors and four verdicts per cycle, decided in pipe order against
-  one exact state. Verdict two cycles after the descriptor.
-- Priority-aware LQD: victim port is the longest port counting in-flight
-  admissions and the arrival, classes drained from 0 upward, own-port rule,
-  per-class reservations with a visible free count that never goes negative.
-- Claims in cells, served by evicting whole committed packets from the queue
-  tail. Surplus cells return to the free count when their cells are back.
+  an exact state that the specification defines cycle by cycle. The verdict
+  comes exactly four cycles after the descriptor.
+- Priority-aware LQD: the victim port is the longest port counting in-flight
+  admissions and the arrival, classes are drained from 0 upward, the own-port
+  rule holds, and per-class reservations give a visible free count that never
+  goes negative.
+- Claims name whole packets from a window of the newest 16 packets of each
+  queue, and their surplus is free budget at the decision, usable by the next
+  arrival of the same cycle. A deficit beyond the window is claimed in cells
+  below it, and the straddling packet is evicted whole.
 - Cell addresses in runs of up to four contiguous cells inside a four-cell
-  chunk, per-queue open chunks, a chunk list with merged free masks.
-- Dequeue of whole packets per egress port, cells freed after the packet
-  buffer's read latency.
+  chunk, per-queue open chunks, and a free-cell manager of 16 banks that
+  gives eight allocations and takes sixteen freed cells per cycle.
+- Queues linked packet to packet through packet records, so an eviction
+  walk jumps to the packet a claim names and a commit is never held by it.
+- Dequeue of whole packets per egress port, with the first beat two cycles
+  after the start, and cells freed after the packet buffer's read latency.
 - APB4 registers: identification, status, free count, reservations, alphas,
   per-port and per-queue occupancy, per-queue admission, drop and push-out
   counters, malformed count, error status and interrupt.
@@ -86,7 +95,8 @@ simulation. `make mutants` runs the mutant table of the units listed in
 `dv/mutants/units.txt`. `make coverage` runs the test list under Verilator and
 requires 90 % of the RTL's lines and branches. Outside CI, `make targets`
 measures the requirements' targets at full length, `make synth` synthesizes
-the full design and `make sim TEST=name SEED=n` runs one test. The tools and their versions are
+the full design, `make synth-loop` synthesizes the decision loop alone, and
+`make sim TEST=name SEED=n` runs one test. The tools and their versions are
 listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which
 installs missing packages and calls the test command.
 
@@ -94,34 +104,37 @@ installs missing packages and calls the test command.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Verdict latency | 2 cycles after the descriptor (limit 8) | `make targets`, every run |
-| Ingress ready, 129-byte push-out load | 2.67 % of 500,000 cycles at 1,024 cells, 3.55 % of 200,000 cycles at 65,536 cells (target 99.9 % of 1,000,000) | `make targets` |
-| Fragmentation overhead | uniform 0.042 %, skewed 0.078 %, Zipfian 0.0094 % (targets 0.5 %, 0.2 %, 0.2 %) | `make targets` |
-| Priority inversions, three-class mix | 44.6 % of evictions (target 0.5 %) | `make targets` |
-| Throughput against the ideal model | 23.9 % short (target within 1 %) | `make targets` |
-| Worst setup slack at 400 MHz, full size | -25,408 ps | `make synth` |
-| Cells, registers, area, full size | 275,785 cells, 31,936 registers, 262,307 um2 of which 227,856 um2 in 112 RAM macros | `make synth` |
-| Initialization sweep | 258 cycles at 1,024 cells | `make test` |
-| RTL line and branch coverage | 99.5 % of Verilator's line points, 100 % of its branch points | `make coverage` |
-| Mutants | 26 killed, 2 proved equivalent, 2 waived of 30 | `make mutants` |
-| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership (depth 16), admission counts (depth 5), queue lock (depth 20) | `make formal` |
-| CI on a clean clone | about 8.5 minutes on 8 cores | `.ci/run` |
+| Verdict latency | exactly 4 cycles on each of 77,976 verdicts (limit 8) | `make targets` (`target_inversions`), and asserted in every run |
+| Priority inversions, three-class mix | 0.24 % of push-outs (target 0.5 %), beyond-window decisions 0.71 % of push-outs, victim-port deviations 0 | `make targets` (`target_inversions`, 600,000 cycles at 1,024 cells) |
+| Ingress ready, 129-byte push-out load | 5.78 % of 40,000 cycles at 1,024 cells (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
+| Throughput against the ideal model | 33.3 % short over 600,000 cycles at 1,024 cells (target within 1 %) | `make targets` (`target_throughput`) |
+| Fragmentation overhead | skewed 0.0 % over 150 bursts at 1,024 cells (target 0.2 %) | `make test` (`target_fragmentation_short`) |
+| Worst setup slack at 400 MHz, full size | -12,181 ps (decision loop) | `make synth` |
+| Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
+| Cells, registers, area, full size | 1,465,336 cells, 96,266 registers, 618,905 um2 of which 442,503 um2 in 176 RAM macros | `make synth` |
+| Free-cell manager rates | 8.00 allocations and up to 26.6 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
+| Mutants | 40 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
+| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15) | `make formal` |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
-[doc/synthesis.rst](doc/synthesis.rst). No layout (`make pnr`) has been run.
+[doc/synthesis.rst](doc/synthesis.rst). The full-length ingress run (`target_ingress`) hit the runner's 900 s
+wall-clock limit on a loaded machine, so its figure here is the short run's.
+No layout (`make pnr`) has been run.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
-| Ingress ready, inversions and throughput targets missed | The free-cell manager hands out one cell per cycle, the push-out engine runs one eviction walk at a time on lane 0, and the link memory has one port. Banked allocation, four eviction lanes, a banked link memory and the address tree of the architecture are not built yet (design review DR-6, DR-7, DR-10, R-3). |
-| Timing at 400 MHz missed by 25.4 ns | The four decisions of a cycle, with their port maximum and class offers, are one combinational path (design review DR-8). |
-| `r4_surplus_reuse` fails | Claims are counted in cells, so arrivals that follow a claim cannot use the surplus of the packet it will evict, and each pushes out its own victim (design review R-4). |
-| Long commit and start windows | The single-port link memory makes commits wait up to 688 cycles and starts up to 164 cycles under load (measured by `make test` runs), so the specification's windows are 2,048 and 256 cycles and the testbench's checks of empty responses and eviction order are loose by as much. |
-| No eviction deadline | The specification gives none, so under long overload the model's bounds of the free count and port lengths widen and its over-admission and victim-port checks weaken. |
-| `prev2` never read | Every run entry carries `prev2`, but the present eviction walk reads one run per cycle. Synthesis removes its 32 link RAM macros. |
+| Timing at 400 MHz missed by 12.2 ns | The four decisions of a cycle are still a chain, now of narrow changes between arrivals. The carry-select loop of the architecture is not built (design review DR-8, DR-11). |
+| Ingress ready and throughput targets missed | The push-out engine runs one eviction walk at a time on lane 0, serves the claims of all queues in decision order, and the link memory has one port. Four eviction lanes, a banked link memory and the reclaimed-cell path of the address tree are not built (DR-6, DR-7, R-3). |
+| Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the single walk. The specification's `START_WINDOW` is therefore 2,048 cycles, the value of this implementation, not a derived bound (waits of about 1,000 cycles seen in `make test` runs). |
+| No window refill | A packet that leaves a queue's window of 16 is never read back into it, so deficits deeper than the window are claimed in cells below it more often than needed. |
+| No eviction deadline | The specification gives none (`EVICT_WINDOW` is not yet stated), and the testbench checks only that every expected eviction appears by the end of a test. |
+| Beyond-window walk from the tail | A claim with only beyond-window cells walks down from the queue's tail past packets committed after it, one packet record a cycle. |
+| Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
+| Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
-| Coverage points | Verilator's line points are blocks of statements, so 99.5 % of them is weaker than it reads. |
-| Bounded proofs are shallow | The admission proof reaches depth 5 and the free-cell proof depth 16 (`formal/README.rst`). |
+| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. |
+| Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 (`formal/README.rst`). |
