@@ -381,6 +381,9 @@ module sbm_link_mem_formal #(
 
   always @* begin
     if (init_reg) assume (!walk_request && start_request == '0);
+`ifdef NO_WALKS
+    assume (!walk_request);
+`endif
     if (command_wait_reg) begin
       assume (walk_request && walk_pick == command_pick_reg && walk_mask == command_mask_reg);
       assume (walk_beyond == command_beyond_reg && walk_seq == command_seq_reg);
@@ -568,8 +571,8 @@ module sbm_link_mem_formal #(
     else record_of = shadow_record[slot];
   endfunction
 
-  // properties
-  always @(posedge clk) begin
+  // properties, checked in the cycle they are about
+  always @* begin
     if (!init_reg && rst_n) begin
 `ifdef CHECK_ORDER
       // splices in commit order, each packet once
@@ -678,7 +681,7 @@ module sbm_link_mem_formal #(
 
 `ifdef CHECK_COVER
   // meetings the bound must reach
-  always @(posedge clk) begin
+  always @* begin
     if (!init_reg && rst_n) begin
       cover (splice && unlink && splice_queue == unlink_queue);
       cover (splice && detach_apply && splice_queue == detach_queue);
