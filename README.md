@@ -136,5 +136,5 @@ No layout (`make pnr`) has been run.
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
-| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. |
+| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. The coverage figures of the rebuilt design have not been recorded here, and its instrumented runs at full size take several minutes each. |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 10 with one append pipe (`formal/README.rst`). |
