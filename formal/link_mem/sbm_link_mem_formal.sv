@@ -7,20 +7,20 @@ module sbm_link_mem_formal #(
     parameter int RUN_W = `SBM_RUN_W(CELL_W),
     parameter int FREE_W = `SBM_FREE_W(CELL_W)
 ) (
-    input logic       clk,
-    input logic       rst_n,
-    input logic [PIPES-1:0] append_valid,
-    input logic [PIPES-1:0] append_two,
-    input logic [3*PIPES-1:0] append_size,
-    input logic [PIPES-1:0] append_pick,
-    input logic [1:0] start_request,
-    input logic       read_request,
-    input logic       walk_request,
-    input logic       walk_pick,
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [    PIPES-1:0] append_valid,
+    input logic [    PIPES-1:0] append_two,
+    input logic [  3*PIPES-1:0] append_size,
+    input logic [    PIPES-1:0] append_pick,
+    input logic [          1:0] start_request,
+    input logic                 read_request,
+    input logic                 walk_request,
+    input logic                 walk_pick,
     input logic [NUM_CELLS-1:0] walk_mask,
-    input logic [6:0] walk_beyond,
-    input logic [4:0] walk_seq,
-    input logic       run_ready
+    input logic [          6:0] walk_beyond,
+    input logic [          4:0] walk_seq,
+    input logic                 run_ready
 );
 
   localparam int CELLS = NUM_CELLS;
@@ -32,7 +32,7 @@ module sbm_link_mem_formal #(
   localparam logic [5:0] QUEUE_A = 6'd0;
   localparam logic [5:0] QUEUE_B = 6'd9;
 
-  // packets of up to five cells, so packets of three runs occur
+  // packets of up to five cells, which span at most two chunks
   localparam int MAX_PACKET_CELLS = 5;
 
   // packet record fields
@@ -76,27 +76,27 @@ module sbm_link_mem_formal #(
   end
 
   // ghost packets, under their first cell
-  logic [            2:0] packet_state   [CELLS];
-  logic                   packet_queue   [CELLS];
-  logic [GHOST_SEQ_W-1:0] packet_seq     [CELLS];
-  logic [            2:0] packet_cells   [CELLS];
+  logic [            2:0] packet_state       [CELLS];
+  logic                   packet_queue       [CELLS];
+  logic [GHOST_SEQ_W-1:0] packet_seq         [CELLS];
+  logic [            2:0] packet_cells       [CELLS];
 
   // cells are handed out in increasing order and not reused within the bound
   logic [       CELL_W:0] next_cell;
   logic [      CELLS-1:0] cell_used;
-  logic [     CELL_W-1:0] cell_owner     [CELLS];
+  logic [     CELL_W-1:0] cell_owner         [CELLS];
   logic [      CELLS-1:0] cell_returned;
 
   // packets being appended
   logic [      PIPES-1:0] pipe_sending;
-  logic [     CELL_W-1:0] pipe_first     [PIPES];
-  logic [            2:0] pipe_done      [PIPES];
-  logic [            2:0] pipe_size      [PIPES];
-  logic                   pipe_queue     [PIPES];
+  logic [     CELL_W-1:0] pipe_first         [PIPES];
+  logic [            2:0] pipe_done          [PIPES];
+  logic [            2:0] pipe_size          [PIPES];
+  logic                   pipe_queue         [PIPES];
 
   // per queue
-  logic [GHOST_SEQ_W-1:0] commit_count   [    2];
-  logic [GHOST_SEQ_W-1:0] splice_count   [    2];
+  logic [GHOST_SEQ_W-1:0] commit_count       [    2];
+  logic [GHOST_SEQ_W-1:0] splice_count       [    2];
 
   // the claim, its walk and the packet under eviction
   logic                   command_wait_reg;
@@ -115,7 +115,7 @@ module sbm_link_mem_formal #(
   logic                   read_wait_reg;
 
   // logical contents of the record ram, as queued for writing
-  logic [      REC_W-1:0] shadow_record  [CELLS];
+  logic [      REC_W-1:0] shadow_record      [CELLS];
   logic [      CELLS-1:0] shadow_written;
   logic                   read_check_reg;
   logic                   read_written_reg;
@@ -124,15 +124,15 @@ module sbm_link_mem_formal #(
   logic [            3:0] lm_append_ready;
 
   // appends: each pipe sends whole packets of the next cells
-  logic [          PIPES-1:0] beat_valid;
-  logic [          PIPES-1:0] beat_two;
-  logic [          PIPES-1:0] beat_last;
-  logic [          PIPES-1:0] beat_side;
-  logic [         CELL_W-1:0] beat_cell0     [PIPES];
-  logic [         CELL_W-1:0] beat_cell1     [PIPES];
-  logic [         CELL_W-1:0] beat_first     [PIPES];
-  logic [                2:0] beat_size      [PIPES];
-  logic [           CELL_W:0] beat_next;
+  logic [      PIPES-1:0] beat_valid;
+  logic [      PIPES-1:0] beat_two;
+  logic [      PIPES-1:0] beat_last;
+  logic [      PIPES-1:0] beat_side;
+  logic [     CELL_W-1:0] beat_cell0         [PIPES];
+  logic [     CELL_W-1:0] beat_cell1         [PIPES];
+  logic [     CELL_W-1:0] beat_first         [PIPES];
+  logic [            2:0] beat_size          [PIPES];
+  logic [       CELL_W:0] beat_next;
 
   always @* begin
     beat_next = next_cell;
@@ -156,42 +156,42 @@ module sbm_link_mem_formal #(
   end
 
   // unit ports
-  logic [             63:0] lm_head_valid;
-  logic [         64*7-1:0] lm_head_cells;
-  logic [    64*CELL_W-1:0] lm_head_first_cell;
-  logic [        64*14-1:0] lm_head_length;
-  logic [         64*2-1:0] lm_head_first_count;
-  logic [    64*CELL_W-1:0] lm_head_second_cell;
-  logic [    64*CELL_W-1:0] lm_head_last_cell;
-  logic [         64*2-1:0] lm_head_last_count;
-  logic [             63:0] po_queue_busy;
-  logic [              7:0] lm_read_ready;
-  logic [              7:0] lm_read_valid;
-  logic [      8*RUN_W-1:0] lm_read_data;
-  logic                     po_walk_valid;
-  logic                     lm_walk_ready;
-  logic                     lm_walk_done;
-  logic                     lm_evict_run_valid;
-  logic [       FREE_W-1:0] lm_evict_run;
-  logic                     lm_evict_packet_valid;
-  logic [       CELL_W-1:0] lm_evict_packet_cell;
-  logic [              6:0] lm_evict_packet_cells;
-  logic [              3:0] tr_append_valid;
-  logic [              7:0] tr_append_count;
-  logic [     4*CELL_W-1:0] tr_append_cell0;
-  logic [     4*CELL_W-1:0] tr_append_cell1;
-  logic [              3:0] tr_append_last;
-  logic [             23:0] tr_append_queue;
-  logic [             55:0] tr_append_length;
-  wire                      read_valid = read_request || read_wait_reg;
+  logic [         63:0] lm_head_valid;
+  logic [     64*7-1:0] lm_head_cells;
+  logic [64*CELL_W-1:0] lm_head_first_cell;
+  logic [    64*14-1:0] lm_head_length;
+  logic [     64*2-1:0] lm_head_first_count;
+  logic [64*CELL_W-1:0] lm_head_second_cell;
+  logic [64*CELL_W-1:0] lm_head_last_cell;
+  logic [     64*2-1:0] lm_head_last_count;
+  logic [         63:0] po_queue_busy;
+  logic [          7:0] lm_read_ready;
+  logic [          7:0] lm_read_valid;
+  logic [  8*RUN_W-1:0] lm_read_data;
+  logic                 po_walk_valid;
+  logic                 lm_walk_ready;
+  logic                 lm_walk_done;
+  logic                 lm_evict_run_valid;
+  logic [   FREE_W-1:0] lm_evict_run;
+  logic                 lm_evict_packet_valid;
+  logic [   CELL_W-1:0] lm_evict_packet_cell;
+  logic [          6:0] lm_evict_packet_cells;
+  logic [          3:0] tr_append_valid;
+  logic [          7:0] tr_append_count;
+  logic [ 4*CELL_W-1:0] tr_append_cell0;
+  logic [ 4*CELL_W-1:0] tr_append_cell1;
+  logic [          3:0] tr_append_last;
+  logic [         23:0] tr_append_queue;
+  logic [         55:0] tr_append_length;
+  wire                  read_valid = read_request || read_wait_reg;
 
   always @* begin
-    tr_append_valid = '0;
-    tr_append_count = '0;
-    tr_append_cell0 = '0;
-    tr_append_cell1 = '0;
-    tr_append_last = '0;
-    tr_append_queue = '0;
+    tr_append_valid  = '0;
+    tr_append_count  = '0;
+    tr_append_cell0  = '0;
+    tr_append_cell1  = '0;
+    tr_append_last   = '0;
+    tr_append_queue  = '0;
     tr_append_length = '0;
     for (int pipe = 0; pipe < PIPES; pipe++) begin
       tr_append_valid[pipe] = beat_valid[pipe];
@@ -258,30 +258,30 @@ module sbm_link_mem_formal #(
   );
 
   // internal state of the unit
-  wire              splice = dut.splice;
-  wire [       5:0] splice_queue = dut.splice_queue;
-  wire [CELL_W-1:0] splice_cell = dut.splice_first_cell;
-  wire [      63:0] present = dut.u_queues.present_reg;
-  wire [      63:0] pending = dut.u_queues.pending_reg;
-  wire              detach_apply = dut.u_queues.detach_apply;
-  wire [       5:0] detach_queue = dut.u_queues.detach_queue;
-  wire              unlink = dut.u_queues.unlink;
-  wire [       5:0] unlink_queue = dut.u_queues.unlink_queue;
-  wire [       2:0] record_push = dut.u_queues.push;
-  wire [CELL_W-1:0] push_pred_cell = dut.u_queues.unlink_pred_cell;
-  wire [ REC_W-1:0] push_pred_record = dut.u_queues.pred_record;
-  wire [CELL_W-1:0] push_succ_cell = dut.u_queues.unlink_succ_cell;
-  wire [ REC_W-1:0] push_succ_record = dut.u_queues.succ_record;
-  wire [CELL_W-1:0] push_tail_cell = dut.u_queues.before_tail;
-  wire [ REC_W-1:0] push_tail_record = dut.u_queues.old_tail_record;
-  wire              record_read = dut.u_queues.record_read;
-  wire [CELL_W-1:0] record_read_addr = dut.u_queues.u_record_ram.addr;
-  wire [ REC_W-1:0] record_read_data = dut.u_queues.ram_read_data;
-  wire [CELL_W-1:0] head_cell        [2];
-  wire [ REC_W-1:0] head_record      [2];
-  wire [CELL_W-1:0] tail_cell        [2];
-  wire [ REC_W-1:0] tail_record      [2];
-  wire [ SEQ_W-1:0] splice_seq       [2];
+  wire                splice = dut.splice;
+  wire [         5:0] splice_queue = dut.splice_queue;
+  wire [  CELL_W-1:0] splice_cell = dut.splice_first_cell;
+  wire [        63:0] present = dut.u_queues.present_reg;
+  wire [        63:0] pending = dut.u_queues.pending_reg;
+  wire                detach_apply = dut.u_queues.detach_apply;
+  wire [         5:0] detach_queue = dut.u_queues.detach_queue;
+  wire                unlink = dut.u_queues.unlink;
+  wire [         5:0] unlink_queue = dut.u_queues.unlink_queue;
+  wire [         2:0] record_push = dut.u_queues.push;
+  wire [  CELL_W-1:0] push_pred_cell = dut.u_queues.unlink_pred_cell;
+  wire [   REC_W-1:0] push_pred_record = dut.u_queues.pred_record;
+  wire [  CELL_W-1:0] push_succ_cell = dut.u_queues.unlink_succ_cell;
+  wire [   REC_W-1:0] push_succ_record = dut.u_queues.succ_record;
+  wire [  CELL_W-1:0] push_tail_cell = dut.u_queues.before_tail;
+  wire [   REC_W-1:0] push_tail_record = dut.u_queues.old_tail_record;
+  wire                record_read = dut.u_queues.record_read;
+  wire [  CELL_W-1:0] record_read_addr = dut.u_queues.u_record_ram.addr;
+  wire [   REC_W-1:0] record_read_data = dut.u_queues.ram_read_data;
+  wire [  CELL_W-1:0] head_cell                                         [2];
+  wire [   REC_W-1:0] head_record                                       [2];
+  wire [  CELL_W-1:0] tail_cell                                         [2];
+  wire [   REC_W-1:0] tail_record                                       [2];
+  wire [   SEQ_W-1:0] splice_seq                                        [2];
 
   wire [64*REC_W-1:0] head_records = dut.u_queues.head_record_reg;
   wire [64*REC_W-1:0] tail_records = dut.u_queues.tail_record_reg;
@@ -313,9 +313,9 @@ module sbm_link_mem_formal #(
   logic [CELLS-1:0] listed[2];
   logic [CELLS-1:0] oldest[2];
   logic [CELLS-1:0] newest[2];
-  logic [CELLS-1:0] below [CELLS];
-  logic [CELLS-1:0] pred  [CELLS];
-  logic [CELLS-1:0] succ  [CELLS];
+  logic [CELLS-1:0] below[CELLS];
+  logic [CELLS-1:0] pred[CELLS];
+  logic [CELLS-1:0] succ[CELLS];
 
   always @* begin
     for (int side = 0; side < 2; side++) begin
@@ -415,11 +415,11 @@ module sbm_link_mem_formal #(
   end
 
   // evicted runs and packets
-  wire [CELL_W-1:0] run_first = lm_evict_run[CELL_W-1:0];
-  wire [       1:0] run_extra = lm_evict_run[CELL_W+:2];
-  wire              run_take = lm_evict_run_valid && run_ready;
-  wire [CELL_W-1:0] run_owner = runs_open_reg ? runs_owner_reg : cell_owner[run_first];
-  logic [CELLS-1:0] run_cells;
+  wire  [CELL_W-1:0] run_first = lm_evict_run[CELL_W-1:0];
+  wire  [       1:0] run_extra = lm_evict_run[CELL_W+:2];
+  wire               run_take = lm_evict_run_valid && run_ready;
+  wire  [CELL_W-1:0] run_owner = runs_open_reg ? runs_owner_reg : cell_owner[run_first];
+  logic [ CELLS-1:0] run_cells;
 
   always @* begin
     run_cells = '0;
@@ -462,10 +462,10 @@ module sbm_link_mem_formal #(
       commits[1] = commit_count[1];
       for (int pipe = 0; pipe < PIPES; pipe++) begin
         if (beat_valid[pipe]) begin
-          cell_used[beat_cell0[pipe]] <= 1'b1;
+          cell_used[beat_cell0[pipe]]  <= 1'b1;
           cell_owner[beat_cell0[pipe]] <= beat_first[pipe];
           if (beat_two[pipe]) begin
-            cell_used[beat_cell1[pipe]] <= 1'b1;
+            cell_used[beat_cell1[pipe]]  <= 1'b1;
             cell_owner[beat_cell1[pipe]] <= beat_first[pipe];
           end
           pipe_sending[pipe] <= !beat_last[pipe];
@@ -489,7 +489,7 @@ module sbm_link_mem_formal #(
 
       if (splice) begin
         packet_state[splice_cell] <= PACKET_SPLICED;
-        splice_count[splice_queue == QUEUE_B] <= splice_count[splice_queue == QUEUE_B] + 1'b1;
+        splice_count[splice_queue==QUEUE_B] <= splice_count[splice_queue==QUEUE_B] + 1'b1;
       end
 
       // starts
@@ -580,15 +580,18 @@ module sbm_link_mem_formal #(
         assert (splice_queue == QUEUE_A || splice_queue == QUEUE_B);
         assert (packet_state[splice_cell] == PACKET_SENT);
         assert (queue_of(packet_queue[splice_cell]) == splice_queue);
-        assert (packet_seq[splice_cell] == splice_count[splice_queue == QUEUE_B]);
+        assert (packet_seq[splice_cell] == splice_count[splice_queue==QUEUE_B]);
       end
 
       // a start takes the oldest listed packet
       for (int side = 0; side < 2; side++) begin
         if (start_request[side]) begin
           assert (oldest[side][lm_head_first_cell[queue_of(side[0])*CELL_W+:CELL_W]]);
-          assert (lm_head_cells[queue_of(side[0])*7+:7] ==
-              7'(packet_cells[lm_head_first_cell[queue_of(side[0])*CELL_W+:CELL_W]]));
+          assert (lm_head_cells[queue_of(
+              side[0]
+          )*7+:7] == 7'(packet_cells[lm_head_first_cell[queue_of(
+              side[0]
+          )*CELL_W+:CELL_W]]));
         end
       end
 `endif
@@ -689,6 +692,9 @@ module sbm_link_mem_formal #(
       cover (unlink && dut.u_queues.succ_is_tail && splice && splice_queue == unlink_queue);
       cover (lm_evict_packet_valid && !evict_named && evict_cells > beyond_left_reg);
       cover (dut.u_walk.newest_spliced);
+      cover (po_walk_valid && start_request[walk_pick]);
+      cover (dut.u_walk.state_reg == 4'd1 && dut.u_walk.detach_busy);
+      cover (po_walk_valid && walk_mask == '0);
     end
   end
 `endif

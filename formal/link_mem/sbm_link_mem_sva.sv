@@ -42,13 +42,13 @@ module sbm_link_mem_sva #(
     input logic [       5:0] splice_queue,
     input logic [CELL_W-1:0] splice_first_cell,
 
-    input logic [      63:0] present,
-    input logic [      63:0] pending,
-    input logic [CELL_W-1:0] head_cell  [64],
+    input logic [        63:0] present,
+    input logic [        63:0] pending,
+    input logic [  CELL_W-1:0] head_cell   [64],
     input logic [64*REC_W-1:0] head_records,
-    input logic [CELL_W-1:0] tail_cell  [64],
+    input logic [  CELL_W-1:0] tail_cell   [64],
     input logic [64*REC_W-1:0] tail_records,
-    input logic [      15:0] splice_seq [64],
+    input logic [        15:0] splice_seq  [64],
 
     input logic       detach_apply,
     input logic [5:0] detach_queue,
@@ -97,29 +97,27 @@ module sbm_link_mem_sva #(
   endfunction
 
   // ghost packets, under their first cell
-  logic [      2:0] packet_state [CELLS];
-  logic [      5:0] packet_queue [CELLS];
-  logic [SEQ_W-1:0] packet_seq   [CELLS];
-  logic [      6:0] packet_cells [CELLS];
+  logic [       2:0] packet_state           [ CELLS];
+  logic [       5:0] packet_queue           [ CELLS];
+  logic [ SEQ_W-1:0] packet_seq             [ CELLS];
+  logic [       6:0] packet_cells           [ CELLS];
 
   // cells: in use, owner, handed back by the current walk
-  logic [CELLS-1:0] cell_used;
-  logic [CELL_W-1:0] cell_owner[CELLS];
-  logic [CELLS-1:0] cell_returned;
+  logic [ CELLS-1:0] cell_used;
+  logic [CELL_W-1:0] cell_owner             [ CELLS];
+  logic [ CELLS-1:0] cell_returned;
 
   // packets being appended
   logic [       3:0] pipe_sending;
-  logic [CELL_W-1:0] pipe_first   [4];
+  logic [CELL_W-1:0] pipe_first             [     4];
 
-  // per queue: commits, splices, the listed packets and the committed ones in order
-  logic [SEQ_W-1:0] commit_count[QUEUES];
-  logic [SEQ_W-1:0] splice_count[QUEUES];
-  int unsigned listed[QUEUES][$];
-  int unsigned committed[QUEUES][$];
+  // per queue: commits and splices
+  logic [ SEQ_W-1:0] commit_count           [QUEUES];
+  logic [ SEQ_W-1:0] splice_count           [QUEUES];
 
   // views for the properties, rebuilt after every change
-  logic [CELL_W-1:0] expected_head [QUEUES];
-  logic [CELL_W-1:0] expected_tail [QUEUES];
+  logic [CELL_W-1:0] expected_head          [QUEUES];
+  logic [CELL_W-1:0] expected_tail          [QUEUES];
   logic [QUEUES-1:0] expected_any;
   logic              walk_expected_valid;
   logic [CELL_W-1:0] walk_expected_cell;
@@ -135,27 +133,24 @@ module sbm_link_mem_sva #(
   logic [       6:0] runs_cells;
 
   // logical contents of the record ram, as queued for writing
-  logic [REC_W-1:0] shadow_record[CELLS];
-  logic [CELLS-1:0] shadow_written;
-  logic             read_check;
-  logic             read_written;
-  logic [REC_W-1:0] read_expected;
+  logic [ REC_W-1:0] shadow_record          [ CELLS];
+  logic [ CELLS-1:0] shadow_written;
+  logic              read_check;
+  logic              read_written;
+  logic [ REC_W-1:0] read_expected;
 
   // results of the cycle's list walk and command check
   logic [QUEUES-1:0] links_bad;
   logic              command_legal;
 
   // counts for the report
-  int walks = 0;
-  int evictions = 0;
-  int meet_splice_unlink = 0;
-  int meet_splice_detach = 0;
-  int meet_all = 0;
+  int                walks = 0;
+  int                evictions = 0;
+  int                meet_splice_unlink = 0;
+  int                meet_splice_detach = 0;
+  int                meet_all = 0;
 
-  // queues whose list is not settled: a start or a walk is under way
-  wire [QUEUES-1:0] walking = walk_open ? (64'd1 << walk_queue) : 64'd0;
-  wire [QUEUES-1:0] settled = ~pending & ~walking;
-
+  // starts granted this cycle, by queue
   logic [QUEUES-1:0] granted;
 
   always_comb begin
@@ -165,12 +160,16 @@ module sbm_link_mem_sva #(
     end
   end
 
+  // queues whose list is not settled: a start or a walk is under way
+  wire  [QUEUES-1:0] walking = walk_open ? (64'd1 << walk_queue) : 64'd0;
+  wire  [QUEUES-1:0] settled = ~pending & ~walking;
+
   // evicted run
-  wire [CELL_W-1:0] run_first = lm_evict_run[CELL_W-1:0];
-  wire [       1:0] run_extra = lm_evict_run[CELL_W+:2];
-  wire              run_take = lm_evict_run_valid && po_evict_run_ready;
-  wire [CELL_W-1:0] run_owner = runs_open ? runs_owner : cell_owner[run_first];
-  logic             run_ok;
+  wire  [CELL_W-1:0] run_first = lm_evict_run[CELL_W-1:0];
+  wire  [       1:0] run_extra = lm_evict_run[CELL_W+:2];
+  wire               run_take = lm_evict_run_valid && po_evict_run_ready;
+  wire  [CELL_W-1:0] run_owner = runs_open ? runs_owner : cell_owner[run_first];
+  logic              run_ok;
 
   always_comb begin
     run_ok = (packet_state[run_owner] == PACKET_SPLICED) &&
@@ -187,6 +186,10 @@ module sbm_link_mem_sva #(
   wire evict_named = (named_left != '0);
   wire [6:0] evict_cells = packet_cells[lm_evict_packet_cell];
   wire [6:0] evict_cover = (evict_cells < beyond_left) ? evict_cells : beyond_left;
+
+  // per queue: the listed packets and the committed ones, in commit order
+  int unsigned listed[QUEUES][$];
+  int unsigned committed[QUEUES][$];
 
   task automatic rebuild(input int queue);
     expected_any[queue]  <= (listed[queue].size() != 0);
@@ -229,7 +232,7 @@ module sbm_link_mem_sva #(
       read_check <= 1'b0;
       walk_expected_valid <= 1'b0;
     end else begin
-      logic [SEQ_W-1:0] commits[QUEUES];
+      logic [ SEQ_W-1:0] commits [QUEUES];
       logic [QUEUES-1:0] touched;
       commits = commit_count;
       touched = '0;
@@ -251,7 +254,7 @@ module sbm_link_mem_sva #(
             cell_owner[tr_append_cell1[pipe*CELL_W+:CELL_W]] <= first;
             cell_returned[tr_append_cell1[pipe*CELL_W+:CELL_W]] <= 1'b0;
           end
-          pipe_first[pipe] <= first;
+          pipe_first[pipe]   <= first;
           pipe_sending[pipe] <= !tr_append_last[pipe];
           if (tr_append_last[pipe]) begin
             packet_state[first] <= PACKET_SENT;
@@ -279,7 +282,7 @@ module sbm_link_mem_sva #(
           logic [5:0] queue;
           logic [CELL_W-1:0] head;
           queue = occ_start_queue[port*6+:6];
-          head = lm_head_first_cell[queue*CELL_W+:CELL_W];
+          head  = lm_head_first_cell[queue*CELL_W+:CELL_W];
           packet_state[head] <= PACKET_STARTED;
           for (int slot = 0; slot < CELLS; slot++) begin
             if (cell_used[slot] && cell_owner[slot] == head) cell_used[slot] <= 1'b0;
@@ -300,7 +303,7 @@ module sbm_link_mem_sva #(
       end
 
       if (run_take) begin
-        runs_open <= 1'b1;
+        runs_open  <= 1'b1;
         runs_owner <= run_owner;
         runs_cells <= (runs_open ? runs_cells : 7'd0) + 7'(run_extra) + 7'd1;
         for (int step = 0; step < 4; step++) begin
@@ -349,9 +352,9 @@ module sbm_link_mem_sva #(
         logic [5:0] queue;
         logic [SEQ_W-1:0] seq;
         logic open;
-        open = (walk_open && !lm_walk_done) || (po_walk_valid && lm_walk_ready);
+        open  = (walk_open && !lm_walk_done) || (po_walk_valid && lm_walk_ready);
         queue = (po_walk_valid && lm_walk_ready) ? po_walk_queue : walk_queue;
-        seq = (po_walk_valid && lm_walk_ready) ? po_walk_seq : walk_seq;
+        seq   = (po_walk_valid && lm_walk_ready) ? po_walk_seq : walk_seq;
         walk_expected_valid <= 1'b0;
         if (open) begin
           for (int index = listed[queue].size() - 1; index >= 0; index--) begin
@@ -390,10 +393,11 @@ module sbm_link_mem_sva #(
           for (int index = 0; index < count; index++) begin
             int unsigned slot;
             logic [REC_W-1:0] record;
-            slot = listed[queue][index];
+            slot   = listed[queue][index];
             record = record_of(queue, slot);
             if (record[SEQ_LSB+:SEQ_W] != packet_seq[slot]) links_bad[queue] = 1'b1;
-            if (length_cells(record[LENGTH_LSB+:LEN_W]) != packet_cells[slot]) links_bad[queue] = 1'b1;
+            if (length_cells(record[LENGTH_LSB+:LEN_W]) != packet_cells[slot])
+              links_bad[queue] = 1'b1;
             if (index > 0 && record[PREV_LSB+:CELL_W] != CELL_W'(listed[queue][index-1]))
               links_bad[queue] = 1'b1;
             if (index < count - 1 && record[NEXT_LSB+:CELL_W] != CELL_W'(listed[queue][index+1]))
@@ -413,8 +417,10 @@ module sbm_link_mem_sva #(
       for (int index = 0; index < committed[po_walk_queue].size(); index++) begin
         int unsigned slot;
         slot = committed[po_walk_queue][index];
-        if (seq_before(packet_seq[slot], po_walk_seq) &&
-            !(granted[po_walk_queue] && CELL_W'(slot) == lm_head_first_cell[po_walk_queue*CELL_W+:CELL_W]))
+        if (seq_before(
+                packet_seq[slot], po_walk_seq
+            ) && !(granted[po_walk_queue] &&
+                   CELL_W'(slot) == lm_head_first_cell[po_walk_queue*CELL_W+:CELL_W]))
           below.push_back(slot);
       end
       cells_below = 0;
@@ -477,7 +483,9 @@ module sbm_link_mem_sva #(
   assert property (lm_evict_packet_valid |-> packet_state[lm_evict_packet_cell] != PACKET_STARTED);
 
   a_evict_before_claim :
-  assert property (lm_evict_packet_valid |-> seq_before(packet_seq[lm_evict_packet_cell], walk_seq));
+  assert property (lm_evict_packet_valid |-> seq_before(
+      packet_seq[lm_evict_packet_cell], walk_seq
+  ));
 
   a_evict_newest :
   assert property (lm_evict_packet_valid |-> walk_expected_valid &&
@@ -522,10 +530,15 @@ module sbm_link_mem_sva #(
     assert property (!links_bad[queue]);
   end
 
+  // the testbench must have reached the meetings
   final begin
-    $display("link memory checker: %0d walks, %0d evictions, splice beside unlink %0d, %0s %0d, %0s %0d",
-             walks, evictions, meet_splice_unlink, "splice beside head advance",
-             meet_splice_detach, "all three", meet_all);
+    $display(
+        "link memory checker: %0d walks, %0d evictions, splice beside unlink %0d, %0s %0d, %0s %0d",
+        walks, evictions, meet_splice_unlink, "splice beside head advance", meet_splice_detach,
+        "all three", meet_all);
+    if (walks < 100 || evictions < 100 || meet_splice_unlink < 10 || meet_splice_detach < 10 ||
+        meet_all < 1)
+      $error("link memory checker: too few walks, evictions or meetings");
   end
 
 endmodule
