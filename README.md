@@ -114,7 +114,7 @@ installs missing packages and calls the test command.
 | Cells, registers, area, full size | 1,465,336 cells, 96,266 registers, 618,905 um2 of which 442,503 um2 in 176 RAM macros | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 26.6 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 40 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
-| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks and head records (depth 10) | `make formal` |
+| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
@@ -137,4 +137,4 @@ No layout (`make pnr`) has been run.
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
 | Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. The coverage figures of the rebuilt design have not been recorded here, and its instrumented runs at full size take several minutes each. |
-| Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 10 with one append pipe (`formal/README.rst`). |
+| Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
