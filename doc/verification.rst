@@ -139,6 +139,36 @@ Test                         What it covers
 ``csr_counters``             Counters and occupancy registers against counts kept from the
                              port events. Both builds.
 ``target_*_short``           Short runs of the targets below.
+``reset_full_rate``,         Two rounds in which every pipe offers a descriptor in every cycle
+``reset_full_65536``         until the buffer is full. Reset comes in a cycle with an eviction
+                             event while the model still holds claimed packets without their
+                             events, and traffic with push-out follows. At 1,024 cells the
+                             rounds of ``reset_full`` come first, and at 65,536 they are left
+                             out because they take too long to fill the buffer.
+``hot_queue_129``,           Port 0 class 0 holds seven eighths of the buffer in one-cell
+``hot_queue_64``             packets, and every pipe sends a 129-byte or a 64-byte arrival to
+                             the other ports in every cycle. The evicted packets per cycle over
+                             the steady part must reach 1.68 and 2.98. At 8,192 cells.
+``line_rate_64``             Every queue of ports 0 to 3 holds one-cell packets, and 64-byte
+                             class 7 arrivals to ports 4 to 7 come on every pipe in every
+                             cycle, so each claims one packet of a window. A round ends before
+                             the windows run dry. Every pipe must be ready in 99.9 % of 20,000
+                             cycles, and nine tenths of the arrivals must push out.
+``four_queue_claims``        Four ports of equal length and arrivals to the other four, so that
+                             the four claims of a cycle name four queues (DR-6, DR-7). Four
+                             eviction events must appear in one cycle.
+``head_reuse``,              A head packet of 1 to 72 cells starts with at most two other cells
+``head_reuse_latency1``      free, alone or with a packet behind it, and an arrival to the same
+                             queue follows 0 to ``READ_LATENCY`` + 4 cycles after its first
+                             beat. The queue must then give the packet behind the head and the
+                             arrival in order. At least one arrival must take a cell of the
+                             head and commit while the head is read. Read latencies 4 and 1.
+``start_claim_consecutive``  A start and a claim on a one-packet queue of 1 to 72 cells, with
+                             claims of one cell, of the packet's cells and of more. The start
+                             comes one cycle before, in the cycle of, or one cycle after the
+                             claim's decision, each at least five times (DR-13).
+``reset_lanes``              Reset while claims on four queues wait for their evictions, then
+                             traffic with push-out.
 ============================ ===================================================================
 
 Corner cases of the requirements
@@ -148,7 +178,8 @@ Corner cases of the requirements
 Case                                                     Test
 ======================================================== ===============================
 Push-out and dequeue on a one-packet queue, same cycle   ``pushout_dequeue_meeting``,
-                                                         ``start_claim_meeting``
+                                                         ``start_claim_meeting``,
+                                                         ``start_claim_consecutive``
 9,216-byte arrival with victims from two classes         ``jumbo_two_classes``
 Four same-cycle arrivals to the longest port             ``four_arrivals``
 Equal port lengths                                       ``equal_ports``,
@@ -156,7 +187,10 @@ Equal port lengths                                       ``equal_ports``,
 Surplus used by later arrivals of the same cycle         ``surplus_same_cycle``
 Claim beyond a window                                    ``dr14_beyond_window``,
                                                          ``decision_cases``
-Reset with a full buffer and evictions in flight         ``reset_full``, ``reset_claims``
+Reset with a full buffer and evictions in flight         ``reset_full``, ``reset_claims``,
+                                                         ``reset_full_rate``,
+                                                         ``reset_full_65536``,
+                                                         ``reset_lanes``
 Access in the first cycle after each reset               ``reset_full``, ``csr_registers``
 Random initial state                                     ``random_init_*``
 ======================================================== ===============================
@@ -303,6 +337,7 @@ Cover point                  What it shows                                     T
                              start and a claim decided in one cycle.
 ``evict_max_cells``          An eviction event of 72 cells.                    ``random``
 ``evict_one_cell``           An eviction event of one cell.                    ``r1_same_queue_reuse``
+``evict_four_lanes``         Eviction events on all four lanes in one cycle.   ``four_queue_claims``
 ``wr_two_cells``             A write handshake with ``m_wr_count`` = 2.        ``random``
 ``wr_backpressure_N``        ``m_wr_valid`` high and ``m_wr_ready`` low on     ``backpressure``
                              pipe N, one point per pipe.
@@ -386,6 +421,22 @@ Run                            Result      Note
 ``decision_cases``             Passes
 ``config_timing``              Passes
 ``config_timing_dt``           Passes
+``reset_full_rate``            Passes      Reset with 3 and 29 claimed packets not yet
+                                           evicted.
+``reset_full_65536``           Passes      Reset with 16 and 38 claimed packets not yet
+                                           evicted. The buffer filled in about 21,000
+                                           cycles.
+``hot_queue_129``              Fails       0.167 evicted packets per cycle, lane 0 only.
+``hot_queue_64``               Fails       0.100 evicted packets per cycle, lane 0 only.
+``line_rate_64``               Fails       Every pipe ready in 3.62 % of 20,000 cycles.
+``four_queue_claims``          Fails       At most one eviction event in a cycle.
+``head_reuse``                 Passes      33 of 48 arrivals took a cell of the head, 15
+                                           of them committed while the head was read.
+``head_reuse_latency1``        Passes      Seed 2. 41 of 48 arrivals took a cell of the
+                                           head, 20 of them committed while the head was
+                                           read.
+``start_claim_consecutive``    Passes      Each order of start and claim 30 times.
+``reset_lanes``                Passes
 ============================== =========== ==================================================
 
 Known weaknesses
@@ -401,3 +452,10 @@ Known weaknesses
   exercised there. ``tb_decision`` and the model cover it.
 * The push-out engine uses lane 0 only, so claims served on four queues at
   once and four eviction events in one cycle (DR-6, DR-7) are not reached.
+  ``four_queue_claims`` and ``line_rate_64`` fail on it.
+* A queue that takes no commits keeps at most 16 packets in its window,
+  because the window is never refilled from below. Once they are claimed,
+  each claim on the queue goes beyond the window and holds every later claim
+  until its report, so the other arrivals are dropped by policy. The rates
+  that ``hot_queue_129`` and ``hot_queue_64`` require cannot be reached in
+  that scenario even by an engine with four lanes.

@@ -215,6 +215,7 @@ module sbm_cover #(
         "pushout_meets_dequeue",
         "evict_max_cells",
         "evict_one_cell",
+        "evict_four_lanes",
         "pushout_meets_start"
       };
     end else begin
@@ -258,6 +259,8 @@ module sbm_cover #(
     cover property (@(posedge clk) disable iff (!rst_n) |evict_max_cells) hits["evict_max_cells"]++;
     cover_evict_one_cell :
     cover property (@(posedge clk) disable iff (!rst_n) |evict_one_cell) hits["evict_one_cell"]++;
+    cover_evict_four_lanes :
+    cover property (@(posedge clk) disable iff (!rst_n) &m_evict_valid) hits["evict_four_lanes"]++;
     cover_pushout_meets_start :
     cover property (@(posedge clk) disable iff (!rst_n) |pushout_meets_start)
       hits["pushout_meets_start"]++;

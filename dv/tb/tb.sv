@@ -1292,6 +1292,7 @@ module tb #(
   endtask
 
   `include "sbm_tb_tests.svh"
+  `include "sbm_tb_lane_tests.svh"
 
   initial begin
     s_desc_valid = 0;
@@ -1318,7 +1319,8 @@ module tb #(
     check_register_header();
     apply_reset(8);
     wait_initialization();
-    run_test(test_name);
+    if (is_lane_test(test_name)) run_lane_test(test_name);
+    else run_test(test_name);
     model_finish();
     print_statistics();
     report_summary();
