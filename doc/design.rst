@@ -37,11 +37,14 @@ Module                    Job
 ``sbm_addr_tree``         Four ``sbm_tree_pipe`` instances and ``tree_afull``.
 ``sbm_tree_pipe``         One pipe: admitted packets, allocation requests, address
                           slots and ``m_wr`` beats.
-``sbm_link_mem``          Append FIFOs, commit tickets, the link RAM and its arbiter.
+``sbm_link_mem``          Append FIFOs, commit tickets and the units below.
 ``sbm_link_builder``      Forms the runs of one pipe's packets and writes their entries.
-``sbm_link_commit``       Splices finished packets into their queues in ticket order.
-``sbm_link_queues``       Per-queue head and tail records, the record RAM, head advance
-                          after a start, unlink of an evicted span.
+``sbm_link_commit``       Splice stage: one finished packet a cycle, in ticket order.
+``sbm_link_banks``        The link RAM in 16 banks, one rotating arbiter per bank.
+``sbm_link_queues``       Per-queue head and tail records, head advance after a start,
+                          unlink of an evicted span.
+``sbm_link_records``      The record RAM in 16 banks, each with its write queue and its
+                          read arbiter.
 ``sbm_link_walk``         The eviction walk of one class of one claim.
 ``sbm_link_arbiter``      Rotating-priority arbiter.
 ``sbm_pushout``           Claim record FIFO, walk commands, eviction events and
@@ -101,8 +104,17 @@ packet's runs. It reads the interior runs' entries through ``dq_read_*`` and
 takes the first and last runs from the captured registers. The head is
 advanced from the record of the next packet, which comes from the tail
 registers when that packet is the tail and from the record RAM otherwise,
-so the queue's ``lm_head_valid`` is low for one or two cycles from
-``g + 1``.
+so the queue's ``lm_head_valid`` is low from ``g + 1`` for one cycle, or
+for two or more while the record is read.
+
+The head advance tells a one-packet queue from a longer one by comparing the
+commit numbers (``seq``) of the head and tail records, never their first
+cells. The started head's cells are freed by the dequeue port while the
+advance may still wait for its read, and a freed first cell can come back as
+the first cell of a new tail of the same queue. Commit numbers of one queue
+repeat only after 65,536 commits, far more than can happen while a head
+advance is pending. The splice that finds a one-packet queue uses the same
+comparison.
 
 An eviction walk removes a span of adjacent packets from the middle or the
 top of the list and links the packet below the span to the one above it in
@@ -464,21 +476,13 @@ Signal                       Dir     Width         Meaning
 
 The append side (``tr_append_*``, ``lm_append_ready``) is as in the address
 tree. Each pipe has an eight-beat append FIFO, and ``lm_append_ready`` is its
-not-full flag. A builder per pipe forms runs from the beats and writes the
-entries of closed runs. When a packet's last beat is handshaked, the packet
-takes a commit ticket. ``sbm_link_commit`` takes finished packets in
-ticket order, writes the entries of their first and second runs
-when these are not the last run, and then splices the packet after the tail. The
-queue registers take the new tail, and the records of the old tail and the
-new packet are queued for the record RAM. The next packet can start in the
-cycle of the previous splice.
-
-The link RAM has one port (``sbm_ram_sp``). The commit engine, then the walk,
-take it first. The four run builders and eight dequeue readers share the
-other turns in rotating order, and a shared request wins every other round
-against a queue-state engine. The record RAM also has one port. Its writes
-are queued (up to eight) in the order predecessor, successor, old tail, and
-a read is issued only when no write is queued.
+not-full flag. A builder per pipe forms runs from the beats, one cell a
+cycle, and writes the entry of each run once the next run of the packet
+opens. The last run is never written. When a packet's last beat is
+handshaked, the packet takes a commit ticket. ``sbm_link_commit`` takes
+finished packets in ticket order, once their builder has no write left, and
+splices one packet a cycle after its queue's tail. The tail registers take
+the new packet, and the old tail's record is queued for the record RAM.
 
 A walk executes one class of one claim. When the claim names packets it
 loads the newest named packet from ``po_walk_first``. A claim with beyond
@@ -489,6 +493,94 @@ record, and reads the record of the packet below during the runs. Named
 packets are evicted first, then whole packets below them until the beyond
 cells are covered. The span ends above the packet below it, and a single
 unlink joins that packet to the one above the span.
+
+Banks
+^^^^^
+
+Both RAMs are split into 16 banks by bits 5 to 2 of the cell address, the
+low bits of the chunk index. The four cells of a chunk share a bank, and
+consecutive chunks fall on different banks. A run entry is stored in the
+bank of the run's first cell, and a packet record in the bank of the
+packet's first cell. Each bank is one ``sbm_ram_sp``. At reduced sizes the
+bank field is narrower (``SBM_LINK_BANK_W``), two banks at 16 cells.
+
+The link RAM has 13 clients: the four run builders, the walk and the eight
+dequeue readers. Every client holds one request until it is granted. Each
+bank grants one of the requests that fall on it, in rotating order, so all
+13 clients proceed in one cycle when they fall on different banks, and a
+request waits at most 12 cycles, one grant to each other client of its bank.
+A reader's entry returns in the cycle after its grant, from the bank it was
+granted on.
+
+The record RAM banks each have a write queue of eight records. An unlink
+pushes the records of the packets below and above the span, and a splice
+pushes the old tail's record, so a cycle pushes at most three writes. A
+bank serves reads first: the head advances of queues whose next record lies
+in the bank, in rotating order among the 64 queues, alternating with the
+walk when both wait. A read of a row that has a write queued returns the
+newest queued record, so a read never waits for writes. The queue drains in
+cycles without a read. When a bank holds more than four writes it drains
+before reading, and splices and unlinks wait until every bank holds four or
+fewer. This keeps room for one splice, one unlink and the splice that can
+come between a walk's last read and its unlink.
+
+====================== ================== ===========================================
+Bank resource          Depth              Clients
+====================== ================== ===========================================
+Link RAM bank          ``NUM_CELLS / 16`` Four builders, the walk, eight readers.
+Record RAM bank        ``NUM_CELLS / 16`` Head advances, the walk, its write queue.
+Record write queue     8                  Unlink (two records) and splice (one).
+====================== ================== ===========================================
+
+Start bound
+^^^^^^^^^^^
+
+A request handshaked in cycle ``s`` raises ``dq_start_req`` from ``s + 2``.
+Occupancy answers empty at once when the queue has no eligible packet, and
+otherwise grants when ``lm_head_valid`` is high and the head is not named.
+The head is hidden for the reasons below.
+
+* Head advance ``A``. A previous start of the same queue leaves it pending.
+  Without a read the head is back two cycles after that start. With a read,
+  the queue's request is served behind at most 63 other queues of its bank.
+  Reads of a bank alternate with the walk's, and a draining bank still reads
+  in at least every other cycle, because each drain cycle follows a push
+  above the room limit and pushes stop while room is short. A head advance
+  read is therefore granted within 4 x 64 = 256 cycles, after at most six
+  cycles of an initial drain (four writes above the limit and the two of an
+  unlink already under way), and the head is back two cycles later:
+  ``A <= 264``.
+* Splice ``L``. A packet whose last address is handshaked in cycle ``c``
+  counts as eligible from decision cycle ``c + 2``, and its queue shows it
+  only once it is spliced. At most 37 packets hold earlier tickets (eight
+  beats in each append FIFO, one finished packet in each builder and one in
+  the splice stage), with at most 64 cells not yet through the builders. The
+  packet with the oldest ticket is never held by a finished packet of its own
+  pipe, so each of its cells passes its builder within 13 cycles (a run write
+  waits at most 12), its last write within 12 more, and the splice stage
+  takes it within two further cycles and six cycles of short room. Taking
+  the tickets one after the other gives ``L <= 13 x 64 + 37 x 20 = 1,572``.
+  This bound counts the builders in series. They run side by side, and the
+  longest splice measured in the top-level random test came 25 cycles after
+  the last beat.
+* Walks ``W``. While a walk is on the queue, ``po_queue_busy`` hides the
+  head until the walk's unlink. A start of the queue waits for the walk in
+  progress, and a queued walk waits for the start. A head that is named by a
+  claim stays hidden in occupancy until the walk that evicts it is reported.
+
+The start bound is ``g - s <= 2 + max(A, L) + W``. ``A`` and ``L`` are
+bounds of the link memory (``SBM_START_HEAD_BOUND`` and
+``SBM_START_SPLICE_BOUND``, with ``SBM_START_LINK_BOUND`` = 2 + max(A, L)). They do not
+add up, because a head advance that needs a read finds its next packet
+spliced already. ``W`` is the time until the walk under way on the
+queue ends and, when the head is named, until the walk of that claim ends.
+The push-out engine runs one walk at a time in decision order, so a named
+head also waits for every walk queued before its claim, up to eight walks
+for each of the 32 claim records, and a walk in turn waits for
+``po_evict_run_ready`` while the engine's run buffer is full. No small
+bound holds for ``W`` in this build. The longest waits of the top-level
+tests, several hundred cycles, are all of this kind, while the head advances
+in the same runs took at most two cycles.
 
 Push-out engine
 ~~~~~~~~~~~~~~~
@@ -567,7 +659,6 @@ The following parts of the architecture are not in this build.
   into it, and stays eligible outside the window.
 * The reclaimed-cell path of the tree. Evicted cells go back to the
   free-cell manager, and the tree takes every cell from it.
-* A banked link memory. The link RAM and the record RAM have one port each.
 * The carry-select decision loop. The loop is four chained exact decisions
   restructured to narrow changes, and it misses the clock.
 

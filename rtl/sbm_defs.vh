@@ -42,6 +42,9 @@
 `define SBM_RUN_PREV_LSB(cw)  (6 + (cw))
 `define SBM_RUN_PREV2_LSB(cw) (6 + 2 * (cw))
 
+// link memory banks, chosen by the low chunk bits of a run's or a packet's first cell
+`define SBM_LINK_BANK_W(cw) ((((cw) - 3) < 4) ? ((cw) - 3) : 4)
+
 // packet record, stored under the packet's first cell: {last_run, length}
 `define SBM_PKT_W(cw)      (`SBM_LEN_W + (cw))
 
@@ -86,6 +89,12 @@
 `define SBM_REG_DELAY       2
 `define SBM_RESV_LAG        4
 `define SBM_START_BEAT      2
+
+// link memory terms of the start bound, in cycles: a head advance after a
+// start and the splice of a committed packet; the start bound adds the walks
+`define SBM_START_HEAD_BOUND   264
+`define SBM_START_SPLICE_BOUND 1572
+`define SBM_START_LINK_BOUND   1574
 
 // per-queue windows and commit sequence
 `define SBM_WINDOW_PACKETS  16

@@ -29,8 +29,6 @@ module sbm_link_builder #(
     output wire [          CELL_W-1:0] done_first_cell,
     output wire [`SBM_RUN_COUNT_W-1:0] done_first_count,
     output wire [          CELL_W-1:0] done_second_cell,
-    output wire [`SBM_RUN_COUNT_W-1:0] done_second_count,
-    output wire [          CELL_W-1:0] done_third_cell,
     output wire [          CELL_W-1:0] done_last_cell,
     output wire [`SBM_RUN_COUNT_W-1:0] done_last_count
 );
@@ -54,8 +52,6 @@ module sbm_link_builder #(
   reg [CELL_W-1:0] first_cell_reg;
   reg [COUNT_W-1:0] first_count_reg;
   reg [CELL_W-1:0] second_cell_reg;
-  reg [COUNT_W-1:0] second_count_reg;
-  reg [CELL_W-1:0] third_cell_reg;
 
   // closed run waiting for the link ram
   reg write_valid_reg;
@@ -71,8 +67,6 @@ module sbm_link_builder #(
   reg [CELL_W-1:0] done_first_cell_reg;
   reg [COUNT_W-1:0] done_first_count_reg;
   reg [CELL_W-1:0] done_second_cell_reg;
-  reg [COUNT_W-1:0] done_second_count_reg;
-  reg [CELL_W-1:0] done_third_cell_reg;
   reg [CELL_W-1:0] done_last_cell_reg;
   reg [COUNT_W-1:0] done_last_count_reg;
 
@@ -86,7 +80,7 @@ module sbm_link_builder #(
   // a run grows only into the next cell of its own chunk
   wire extend = busy_reg && (step_cell == open_after) && (step_cell[`SBM_CHUNK_SHIFT-1:0] != 2'b00);
   wire close_run = busy_reg && !extend;
-  wire close_write = close_run && (open_index_reg == INDEX_LATER);
+  wire close_write = close_run;
   wire write_room = !write_valid_reg || write_grant;
   wire step = beat_valid && (!close_write || write_room) && (!packet_end || !done_valid_reg);
 
@@ -100,20 +94,16 @@ module sbm_link_builder #(
   reg [ CELL_W-1:0] first_cell_next;
   reg [COUNT_W-1:0] first_count_next;
   reg [ CELL_W-1:0] second_cell_next;
-  reg [COUNT_W-1:0] second_count_next;
-  reg [ CELL_W-1:0] third_cell_next;
 
   always @* begin
-    open_index_next   = open_index_reg;
-    open_cell_next    = open_cell_reg;
-    open_count_next   = open_count_reg;
-    prev_cell_next    = prev_cell_reg;
-    prev2_cell_next   = prev2_cell_reg;
-    first_cell_next   = first_cell_reg;
-    first_count_next  = first_count_reg;
-    second_cell_next  = second_cell_reg;
-    second_count_next = second_count_reg;
-    third_cell_next   = third_cell_reg;
+    open_index_next  = open_index_reg;
+    open_cell_next   = open_cell_reg;
+    open_count_next  = open_count_reg;
+    prev_cell_next   = prev_cell_reg;
+    prev2_cell_next  = prev2_cell_reg;
+    first_cell_next  = first_cell_reg;
+    first_count_next = first_count_reg;
+    second_cell_next = second_cell_reg;
 
     if (!busy_reg) begin
       open_index_next = INDEX_FIRST;
@@ -133,19 +123,19 @@ module sbm_link_builder #(
           second_cell_next = step_cell;
           open_index_next  = INDEX_SECOND;
         end
-        INDEX_SECOND: begin
-          second_count_next = open_count_reg;
-          third_cell_next   = step_cell;
-          open_index_next   = INDEX_LATER;
-        end
+        INDEX_SECOND: open_index_next = INDEX_LATER;
         default: open_index_next = INDEX_LATER;
       endcase
     end
   end
 
-  // runs from the third on are fully known once their successor opens
+  // a run is fully known once its successor opens; the first two runs have no
+  // older runs of their packet
+  wire [CELL_W-1:0] closed_prev = (open_index_reg == INDEX_FIRST) ? {CELL_W{1'b0}} : prev_cell_reg;
+  wire [CELL_W-1:0] closed_prev2 = (open_index_reg == INDEX_LATER) ? prev2_cell_reg :
+      {CELL_W{1'b0}};
   wire [RUN_W-1:0] closed_entry = {
-    prev2_cell_reg, prev_cell_reg, step_cell, {`SBM_RUN_EOP_W{1'b0}}, open_count_reg
+    closed_prev2, closed_prev, step_cell, {`SBM_RUN_EOP_W{1'b0}}, open_count_reg
   };
 
   always @(posedge clk) begin
@@ -172,15 +162,13 @@ module sbm_link_builder #(
   // run and packet fields
   always @(posedge clk) begin
     if (step) begin
-      open_cell_reg    <= open_cell_next;
-      open_count_reg   <= open_count_next;
-      prev_cell_reg    <= prev_cell_next;
-      prev2_cell_reg   <= prev2_cell_next;
-      first_cell_reg   <= first_cell_next;
-      first_count_reg  <= first_count_next;
-      second_cell_reg  <= second_cell_next;
-      second_count_reg <= second_count_next;
-      third_cell_reg   <= third_cell_next;
+      open_cell_reg   <= open_cell_next;
+      open_count_reg  <= open_count_next;
+      prev_cell_reg   <= prev_cell_next;
+      prev2_cell_reg  <= prev2_cell_next;
+      first_cell_reg  <= first_cell_next;
+      first_count_reg <= first_count_next;
+      second_cell_reg <= second_cell_next;
 
       if (close_write) begin
         write_addr_reg <= open_cell_reg;
@@ -188,36 +176,32 @@ module sbm_link_builder #(
       end
 
       if (packet_end) begin
-        done_queue_reg        <= beat_queue;
-        done_length_reg       <= beat_length;
-        done_ticket_reg       <= beat_ticket;
-        done_runs_reg         <= open_index_next + 1'b1;
-        done_first_cell_reg   <= first_cell_next;
-        done_first_count_reg  <= first_count_next;
-        done_second_cell_reg  <= second_cell_next;
-        done_second_count_reg <= second_count_next;
-        done_third_cell_reg   <= third_cell_next;
-        done_last_cell_reg    <= open_cell_next;
-        done_last_count_reg   <= open_count_next;
+        done_queue_reg       <= beat_queue;
+        done_length_reg      <= beat_length;
+        done_ticket_reg      <= beat_ticket;
+        done_runs_reg        <= open_index_next + 1'b1;
+        done_first_cell_reg  <= first_cell_next;
+        done_first_count_reg <= first_count_next;
+        done_second_cell_reg <= second_cell_next;
+        done_last_cell_reg   <= open_cell_next;
+        done_last_count_reg  <= open_count_next;
       end
     end
   end
 
-  assign write_valid       = write_valid_reg;
-  assign write_addr        = write_addr_reg;
-  assign write_data        = write_data_reg;
+  assign write_valid      = write_valid_reg;
+  assign write_addr       = write_addr_reg;
+  assign write_data       = write_data_reg;
 
-  assign done_valid        = done_valid_reg;
-  assign done_queue        = done_queue_reg;
-  assign done_length       = done_length_reg;
-  assign done_ticket       = done_ticket_reg;
-  assign done_runs         = done_runs_reg;
-  assign done_first_cell   = done_first_cell_reg;
-  assign done_first_count  = done_first_count_reg;
-  assign done_second_cell  = done_second_cell_reg;
-  assign done_second_count = done_second_count_reg;
-  assign done_third_cell   = done_third_cell_reg;
-  assign done_last_cell    = done_last_cell_reg;
-  assign done_last_count   = done_last_count_reg;
+  assign done_valid       = done_valid_reg;
+  assign done_queue       = done_queue_reg;
+  assign done_length      = done_length_reg;
+  assign done_ticket      = done_ticket_reg;
+  assign done_runs        = done_runs_reg;
+  assign done_first_cell  = done_first_cell_reg;
+  assign done_first_count = done_first_count_reg;
+  assign done_second_cell = done_second_cell_reg;
+  assign done_last_cell   = done_last_cell_reg;
+  assign done_last_count  = done_last_count_reg;
 
 endmodule

@@ -1,10 +1,12 @@
 `include "sbm_defs.vh"
 
 module sbm_link_mem #(
-    parameter NUM_CELLS = 65536,
-    parameter CELL_W    = $clog2(NUM_CELLS),
-    parameter RUN_W     = `SBM_RUN_W(CELL_W),
-    parameter FREE_W    = `SBM_FREE_W(CELL_W)
+    parameter NUM_CELLS   = 65536,
+    parameter CELL_W      = $clog2(NUM_CELLS),
+    parameter RUN_W       = `SBM_RUN_W(CELL_W),
+    parameter FREE_W      = `SBM_FREE_W(CELL_W),
+    parameter BANK_W      = `SBM_LINK_BANK_W(CELL_W),
+    parameter WRITE_DEPTH = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -76,12 +78,11 @@ module sbm_link_mem #(
   localparam BEAT_W = BEAT_TICKET_LSB + TICKET_W;
 
   // link ram clients
-  localparam LINK_CLIENTS = 14;
+  localparam LINK_CLIENTS = 13;
   localparam LINK_BUILD = 0;
-  localparam LINK_COMMIT = 4;
-  localparam LINK_WALK = 5;
-  localparam LINK_READ = 6;
-  localparam LINK_INDEX_W = 4;
+  localparam LINK_WALK = 4;
+  localparam LINK_READ = 5;
+  localparam LINK_READERS = LINK_CLIENTS - LINK_WALK;
 
   integer i;
 
@@ -129,8 +130,6 @@ module sbm_link_mem #(
   wire [  PIPES*CELL_W-1:0] done_first_cell;
   wire [ PIPES*COUNT_W-1:0] done_first_count;
   wire [  PIPES*CELL_W-1:0] done_second_cell;
-  wire [ PIPES*COUNT_W-1:0] done_second_count;
-  wire [  PIPES*CELL_W-1:0] done_third_cell;
   wire [  PIPES*CELL_W-1:0] done_last_cell;
   wire [ PIPES*COUNT_W-1:0] done_last_count;
 
@@ -174,146 +173,74 @@ module sbm_link_mem #(
           .TICKET_W(TICKET_W),
           .RUN_W   (RUN_W)
       ) u_builder (
-          .clk              (clk),
-          .rst_n            (rst_n),
-          .beat_valid       (beat_valid[p]),
-          .beat_count       (head_beat[BEAT_CELL0_LSB-1:0]),
-          .beat_cell0       (head_beat[BEAT_CELL0_LSB+:CELL_W]),
-          .beat_cell1       (head_beat[BEAT_CELL1_LSB+:CELL_W]),
-          .beat_last        (head_beat[BEAT_LAST_BIT]),
-          .beat_queue       (head_beat[BEAT_QUEUE_LSB+:QUEUE_W]),
-          .beat_length      (head_beat[BEAT_LENGTH_LSB+:LEN_W]),
-          .beat_ticket      (head_beat[BEAT_TICKET_LSB+:TICKET_W]),
-          .beat_pop         (beat_pop[p]),
-          .write_valid      (build_write_valid[p]),
-          .write_grant      (build_write_grant[p]),
-          .write_addr       (build_write_addr[p*CELL_W+:CELL_W]),
-          .write_data       (build_write_data[p*RUN_W+:RUN_W]),
-          .done_valid       (done_valid[p]),
-          .done_take        (done_take[p]),
-          .done_queue       (done_queue[p*QUEUE_W+:QUEUE_W]),
-          .done_length      (done_length[p*LEN_W+:LEN_W]),
-          .done_ticket      (done_ticket[p*TICKET_W+:TICKET_W]),
-          .done_runs        (done_runs[p*2+:2]),
-          .done_first_cell  (done_first_cell[p*CELL_W+:CELL_W]),
-          .done_first_count (done_first_count[p*COUNT_W+:COUNT_W]),
-          .done_second_cell (done_second_cell[p*CELL_W+:CELL_W]),
-          .done_second_count(done_second_count[p*COUNT_W+:COUNT_W]),
-          .done_third_cell  (done_third_cell[p*CELL_W+:CELL_W]),
-          .done_last_cell   (done_last_cell[p*CELL_W+:CELL_W]),
-          .done_last_count  (done_last_count[p*COUNT_W+:COUNT_W])
+          .clk             (clk),
+          .rst_n           (rst_n),
+          .beat_valid      (beat_valid[p]),
+          .beat_count      (head_beat[BEAT_CELL0_LSB-1:0]),
+          .beat_cell0      (head_beat[BEAT_CELL0_LSB+:CELL_W]),
+          .beat_cell1      (head_beat[BEAT_CELL1_LSB+:CELL_W]),
+          .beat_last       (head_beat[BEAT_LAST_BIT]),
+          .beat_queue      (head_beat[BEAT_QUEUE_LSB+:QUEUE_W]),
+          .beat_length     (head_beat[BEAT_LENGTH_LSB+:LEN_W]),
+          .beat_ticket     (head_beat[BEAT_TICKET_LSB+:TICKET_W]),
+          .beat_pop        (beat_pop[p]),
+          .write_valid     (build_write_valid[p]),
+          .write_grant     (build_write_grant[p]),
+          .write_addr      (build_write_addr[p*CELL_W+:CELL_W]),
+          .write_data      (build_write_data[p*RUN_W+:RUN_W]),
+          .done_valid      (done_valid[p]),
+          .done_take       (done_take[p]),
+          .done_queue      (done_queue[p*QUEUE_W+:QUEUE_W]),
+          .done_length     (done_length[p*LEN_W+:LEN_W]),
+          .done_ticket     (done_ticket[p*TICKET_W+:TICKET_W]),
+          .done_runs       (done_runs[p*2+:2]),
+          .done_first_cell (done_first_cell[p*CELL_W+:CELL_W]),
+          .done_first_count(done_first_count[p*COUNT_W+:COUNT_W]),
+          .done_second_cell(done_second_cell[p*CELL_W+:CELL_W]),
+          .done_last_cell  (done_last_cell[p*CELL_W+:CELL_W]),
+          .done_last_count (done_last_count[p*COUNT_W+:COUNT_W])
       );
     end
   endgenerate
 
   assign lm_append_ready = ~fifo_full;
 
-  // link ram: queue-state engines first, shared clients every other round
-
+  // link ram banks: run writers first in the client order, then the readers
   wire [LINK_CLIENTS-1:0] link_grant;
-  reg [PORTS-1:0] link_return_reg;
-  reg [LINK_INDEX_W-1:0] link_index;
-  reg link_write;
-  reg [CELL_W-1:0] link_addr;
-  reg [RUN_W-1:0] link_write_data;
-  wire [RUN_W-1:0] link_read_data;
+  // the walk times its own reads
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LINK_READERS-1:0] link_read_valid;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [LINK_READERS*RUN_W-1:0] link_read_data;
 
-  wire commit_link_request;
-  wire [CELL_W-1:0] commit_link_addr;
-  wire [RUN_W-1:0] commit_link_data;
   wire walk_link_request;
   wire [CELL_W-1:0] walk_link_addr;
 
-  // a commit is not queued behind twelve run writers and dequeue readers,
-  // and a dequeue read still waits for at most two rounds of the others
-  wire urgent_commit = commit_link_request;
-  wire urgent_walk = walk_link_request && !urgent_commit;
-  wire [LINK_CLIENTS-1:0] urgent_grant = {{PORTS{1'b0}}, urgent_walk, urgent_commit, {PIPES{1'b0}}};
-  wire urgent = urgent_commit || urgent_walk;
-  wire [LINK_CLIENTS-1:0] shared_request = {dq_read_valid, 2'b00, build_write_valid};
-  wire shared = |shared_request;
-  reg shared_turn_reg;
-  wire urgent_wins = urgent && !(shared && shared_turn_reg);
-  wire [LINK_CLIENTS-1:0] shared_grant;
-
-  sbm_link_arbiter #(
-      .CLIENTS(LINK_CLIENTS)
-  ) u_link_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(urgent_wins ? {LINK_CLIENTS{1'b0}} : shared_request),
-      .grant  (shared_grant)
+  sbm_link_banks #(
+      .CELL_W (CELL_W),
+      .RUN_W  (RUN_W),
+      .BANK_W (BANK_W),
+      .WRITERS(LINK_WALK),
+      .READERS(LINK_READERS)
+  ) u_link_banks (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     ({dq_read_valid, walk_link_request, build_write_valid}),
+      .request_addr({dq_read_addr, walk_link_addr, build_write_addr}),
+      .write_data  (build_write_data),
+      .grant       (link_grant),
+      .read_valid  (link_read_valid),
+      .read_data   (link_read_data)
   );
-
-  assign link_grant = urgent_wins ? urgent_grant : shared_grant;
-
-  always @(posedge clk) begin
-    if (!rst_n) shared_turn_reg <= 1'b0;
-    else if (urgent && shared) shared_turn_reg <= !shared_turn_reg;
-  end
-
-  always @* begin
-    link_index = {LINK_INDEX_W{1'b0}};
-    for (i = 0; i < LINK_CLIENTS; i = i + 1) begin
-      if (link_grant[i]) link_index = i[LINK_INDEX_W-1:0];
-    end
-  end
-
-  reg [CELL_W-1:0] read_port_addr;
-
-  always @* begin
-    read_port_addr = {CELL_W{1'b0}};
-    for (i = 0; i < PORTS; i = i + 1) begin
-      if (link_grant[LINK_READ+i]) read_port_addr = dq_read_addr[i*CELL_W+:CELL_W];
-    end
-  end
-
-  always @* begin
-    link_write      = 1'b0;
-    link_addr       = {CELL_W{1'b0}};
-    link_write_data = {RUN_W{1'b0}};
-    if (link_index < LINK_COMMIT) begin
-      link_write      = 1'b1;
-      link_addr       = build_write_addr[link_index[1:0]*CELL_W+:CELL_W];
-      link_write_data = build_write_data[link_index[1:0]*RUN_W+:RUN_W];
-    end else if (link_index == LINK_COMMIT) begin
-      link_write      = 1'b1;
-      link_addr       = commit_link_addr;
-      link_write_data = commit_link_data;
-    end else if (link_index == LINK_WALK) begin
-      link_addr = walk_link_addr;
-    end else begin
-      link_addr = read_port_addr;
-    end
-  end
-
-  sbm_ram_sp #(
-      .WIDTH(RUN_W),
-      .DEPTH(NUM_CELLS)
-  ) u_link_ram (
-      .clk       (clk),
-      .enable    (|link_grant),
-      .write     (link_write),
-      .addr      (link_addr),
-      .write_data(link_write_data),
-      .read_data (link_read_data)
-  );
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      link_return_reg <= {PORTS{1'b0}};
-    end else begin
-      link_return_reg <= link_grant[LINK_READ+:PORTS];
-    end
-  end
 
   assign build_write_grant = link_grant[LINK_BUILD+:PIPES];
   assign lm_read_ready = link_grant[LINK_READ+:PORTS];
-  assign lm_read_valid = link_return_reg;
-  assign lm_read_data = {PORTS{link_read_data}};
+  assign lm_read_valid = link_read_valid[LINK_READERS-1:1];
+  assign lm_read_data = link_read_data[LINK_READERS*RUN_W-1:RUN_W];
 
   // commits in ticket order: the next ticket, with its run entries already written
   wire                   splice;
+  wire                   record_room;
   reg  [   TICKET_W-1:0] commit_ticket_reg;
   wire [   TICKET_W-1:0] commit_ticket_next = commit_ticket_reg + {{(TICKET_W - 1) {1'b0}}, splice};
   reg  [      PIPES-1:0] commit_match;
@@ -357,8 +284,7 @@ module sbm_link_mem #(
   wire [  LEN_W-1:0] splice_length;
 
   sbm_link_commit #(
-      .CELL_W(CELL_W),
-      .RUN_W (RUN_W)
+      .CELL_W(CELL_W)
   ) u_commit (
       .clk               (clk),
       .rst_n             (rst_n),
@@ -369,15 +295,10 @@ module sbm_link_mem #(
       .first_cell        (done_first_cell[commit_pick_pipe*CELL_W+:CELL_W]),
       .first_count       (done_first_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
       .second_cell       (done_second_cell[commit_pick_pipe*CELL_W+:CELL_W]),
-      .second_count      (done_second_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
-      .third_cell        (done_third_cell[commit_pick_pipe*CELL_W+:CELL_W]),
       .last_cell         (done_last_cell[commit_pick_pipe*CELL_W+:CELL_W]),
       .last_count        (done_last_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
       .busy              (commit_busy),
-      .link_request      (commit_link_request),
-      .link_grant        (link_grant[LINK_COMMIT]),
-      .link_addr         (commit_link_addr),
-      .link_data         (commit_link_data),
+      .splice_room       (record_room),
       .splice            (splice),
       .splice_queue      (splice_queue),
       .splice_first_cell (splice_first_cell),
@@ -449,10 +370,11 @@ module sbm_link_mem #(
       .record_addr       (walk_record_addr),
       .record_grant      (walk_record_grant),
       .record_data       (record_read_data),
+      .record_room       (record_room),
       .link_request      (walk_link_request),
       .link_addr         (walk_link_addr),
       .link_grant        (link_grant[LINK_WALK]),
-      .link_data         (link_read_data),
+      .link_data         (link_read_data[RUN_W-1:0]),
       .run_valid         (lm_evict_run_valid),
       .run_ready         (po_evict_run_ready),
       .run               (lm_evict_run),
@@ -472,8 +394,10 @@ module sbm_link_mem #(
 
   // queue heads and tails, packet records, head advance
   sbm_link_queues #(
-      .CELL_W(CELL_W),
-      .REC_W (REC_W)
+      .CELL_W     (CELL_W),
+      .REC_W      (REC_W),
+      .BANK_W     (BANK_W),
+      .WRITE_DEPTH(WRITE_DEPTH)
   ) u_queues (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -512,6 +436,7 @@ module sbm_link_mem #(
       .walk_read_addr     (walk_record_addr),
       .walk_read_grant    (walk_record_grant),
       .record_read_data   (record_read_data),
+      .record_room        (record_room),
       .lm_head_valid      (lm_head_valid),
       .lm_head_cells      (lm_head_cells),
       .lm_head_first_cell (lm_head_first_cell),

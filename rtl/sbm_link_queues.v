@@ -2,7 +2,9 @@
 
 module sbm_link_queues #(
     parameter CELL_W = 16,
-    parameter REC_W  = 34 + 4 * CELL_W
+    parameter REC_W = 34 + 4 * CELL_W,
+    parameter BANK_W = `SBM_LINK_BANK_W(CELL_W),
+    parameter WRITE_DEPTH = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -47,6 +49,7 @@ module sbm_link_queues #(
     input  wire [CELL_W-1:0] walk_read_addr,
     output wire              walk_read_grant,
     output wire [ REC_W-1:0] record_read_data,
+    output wire              record_room,
 
     output wire [                 `SBM_QUEUES-1:0] lm_head_valid,
     output wire [`SBM_QUEUES*`SBM_PKT_CELLS_W-1:0] lm_head_cells,
@@ -74,11 +77,10 @@ module sbm_link_queues #(
   localparam SECOND_LSB = LAST_LSB + CELL_W;
   localparam NEXT_LSB = SECOND_LSB + CELL_W;
   localparam PREV_LSB = NEXT_LSB + CELL_W;
+  localparam SEQ_LSB = PREV_LSB + CELL_W;
 
-  // record writes waiting for the ram write port
-  localparam WRITE_DEPTH = 8;
-  localparam WRITE_PTR_W = 3;
-  localparam WRITE_COUNT_W = 4;
+  localparam BANKS = 1 << BANK_W;
+  localparam CHUNK_SHIFT = `SBM_CHUNK_SHIFT;
 
   integer i;
 
@@ -117,87 +119,56 @@ module sbm_link_queues #(
   reg [QUEUES*REC_W-1:0] tail_record_reg;
   reg [SEQ_W-1:0] splice_seq_reg[0:QUEUES-1];
 
-  // record ram and its write queue
-  reg [CELL_W-1:0] write_addr_reg[0:WRITE_DEPTH-1];
-  reg [REC_W-1:0] write_data_reg[0:WRITE_DEPTH-1];
-  reg [WRITE_PTR_W-1:0] write_head_reg;
-  reg [WRITE_PTR_W-1:0] write_tail_reg;
-  reg [WRITE_COUNT_W-1:0] write_count_reg;
-  wire write_idle = (write_count_reg == {WRITE_COUNT_W{1'b0}});
+  // head advance with its record read in flight
+  reg [QUEUES-1:0] detach_wait_reg;
+  reg [CELL_W-1:0] detach_next_reg[0:QUEUES-1];
+  reg [BANK_W-1:0] detach_bank_reg[0:QUEUES-1];
 
-  // head advance
-  reg detach_read_reg;
-  reg [QUEUE_W-1:0] detach_queue_reg;
-  reg [CELL_W-1:0] detach_next_reg;
+  wire [QUEUES-1:0] detach_request;
+  wire [QUEUES*CELL_W-1:0] detach_addr;
   wire [QUEUES-1:0] detach_grant;
-  reg [QUEUE_W-1:0] detach_pick;
+  wire [BANKS*REC_W-1:0] bank_read_data;
 
-  sbm_link_arbiter #(
-      .CLIENTS(QUEUES)
-  ) u_detach_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(detach_read_reg ? {QUEUES{1'b0}} : pending_reg),
-      .grant  (detach_grant)
-  );
+  // head advance, on every queue with a start applied
+  wire [QUEUES-1:0] detach_apply;
+  wire [QUEUES-1:0] detach_present;
+  wire [QUEUES*CELL_W-1:0] detach_head_cell;
+  wire [QUEUES*REC_W-1:0] detach_head_record;
 
-  always @* begin
-    detach_pick = {QUEUE_W{1'b0}};
-    for (i = 0; i < QUEUES; i = i + 1) begin
-      if (detach_grant[i]) detach_pick = i[QUEUE_W-1:0];
+  genvar q;
+  generate
+    for (q = 0; q < QUEUES; q = q + 1) begin : g_detach
+      // only the link and commit number of the head are read here
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [REC_W-1:0] head_record = head_record_reg[q*REC_W+:REC_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [REC_W-1:0] tail_record = tail_record_reg[q*REC_W+:REC_W];
+      wire [CELL_W-1:0] next = head_record[NEXT_LSB+:CELL_W];
+
+      // A started head's cells can be freed and reused by a new tail of the
+      // same queue before the head advances, so the head is told from the
+      // tail by commit number, never by cell address.
+      wire single = (head_record[SEQ_LSB+:SEQ_W] == tail_record[SEQ_LSB+:SEQ_W]);
+      wire to_tail = !single && (next == tail_cell_reg[q]);
+      wire idle = pending_reg[q] && !detach_wait_reg[q];
+
+      assign detach_request[q] = idle && !single && !to_tail;
+      assign detach_addr[q*CELL_W+:CELL_W] = next;
+      assign detach_apply[q] = (idle && (single || to_tail)) || detach_wait_reg[q];
+      assign detach_present[q] = detach_wait_reg[q] || !single;
+      assign detach_head_cell[q*CELL_W+:CELL_W] = detach_wait_reg[q] ? detach_next_reg[q] :
+          tail_cell_reg[q];
+      assign detach_head_record[q*REC_W+:REC_W] = detach_wait_reg[q] ?
+          bank_read_data[detach_bank_reg[q]*REC_W+:REC_W] : tail_record;
     end
-  end
-
-  wire               pick_valid = |detach_grant;
-  wire [ CELL_W-1:0] pick_head = head_cell_reg[detach_pick];
-  wire [ CELL_W-1:0] pick_tail = tail_cell_reg[detach_pick];
-  wire [ CELL_W-1:0] pick_next = head_record_reg[detach_pick*REC_W+NEXT_LSB+:CELL_W];
-  wire               pick_single = (pick_head == pick_tail);
-  wire               pick_to_tail = !pick_single && (pick_next == pick_tail);
-  wire               pick_read = pick_valid && !pick_single && !pick_to_tail;
-  wire               detach_issue = pick_read && write_idle;
-
-  // a queue whose next head is interior needs its record from the ram
-  wire               detach_apply = detach_read_reg || (pick_valid && !pick_read);
-  wire [QUEUE_W-1:0] detach_queue = detach_read_reg ? detach_queue_reg : detach_pick;
-
-  reg                detach_present;
-  reg  [ CELL_W-1:0] detach_head_cell;
-  reg  [  REC_W-1:0] detach_head_record;
-
-  wire [  REC_W-1:0] ram_read_data;
-
-  always @* begin
-    detach_present     = 1'b1;
-    detach_head_cell   = pick_tail;
-    detach_head_record = tail_record_reg[detach_pick*REC_W+:REC_W];
-    if (detach_read_reg) begin
-      detach_head_cell   = detach_next_reg;
-      detach_head_record = ram_read_data;
-    end else if (pick_single) begin
-      detach_present = 1'b0;
-    end
-  end
-
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      detach_read_reg  <= 1'b0;
-      detach_queue_reg <= {QUEUE_W{1'b0}};
-      detach_next_reg  <= {CELL_W{1'b0}};
-    end else begin
-      detach_read_reg <= detach_issue;
-      if (detach_issue) begin
-        detach_queue_reg <= detach_pick;
-        detach_next_reg  <= pick_next;
-      end
-    end
-  end
+  endgenerate
 
   // unlink of an evicted span: head advance is never on the same queue
   wire [CELL_W-1:0] unlink_head = head_cell_reg[unlink_queue];
   wire [REC_W-1:0] unlink_head_record = head_record_reg[unlink_queue*REC_W+:REC_W];
   wire [CELL_W-1:0] unlink_tail = tail_cell_reg[unlink_queue];
   wire [REC_W-1:0] unlink_tail_record = tail_record_reg[unlink_queue*REC_W+:REC_W];
+  // no start is pending on a walked queue, so its head and tail are live packets
   wire pred_is_head = unlink_pred_valid && (unlink_pred_cell == unlink_head);
   wire succ_is_tail = unlink_succ_valid && (unlink_succ_cell == unlink_tail);
   wire [REC_W-1:0] pred_record = set_next(
@@ -237,7 +208,7 @@ module sbm_link_queues #(
 
   // splice after the tail left by this cycle's head advance and unlink
   wire from_unlink = unlink && (unlink_queue == splice_queue);
-  wire from_detach = detach_apply && (detach_queue == splice_queue);
+  wire from_detach = detach_apply[splice_queue];
 
   reg before_present;
   reg [CELL_W-1:0] before_head;
@@ -253,9 +224,9 @@ module sbm_link_queues #(
       before_tail        = unlink_new_tail;
       before_tail_record = unlink_new_tail_record;
     end else if (from_detach) begin
-      before_present     = detach_present;
-      before_head        = detach_head_cell;
-      before_head_record = detach_head_record;
+      before_present     = detach_present[splice_queue];
+      before_head        = detach_head_cell[splice_queue*CELL_W+:CELL_W];
+      before_head_record = detach_head_record[splice_queue*REC_W+:REC_W];
       before_tail        = tail_cell_reg[splice_queue];
       before_tail_record = tail_record_reg[splice_queue*REC_W+:REC_W];
     end else begin
@@ -279,16 +250,30 @@ module sbm_link_queues #(
     splice_length
   };
   wire [REC_W-1:0] old_tail_record = set_next(before_tail_record, splice_first_cell);
-  wire old_tail_single = (before_tail == before_head);
+  wire old_tail_single = (before_tail_record[SEQ_LSB+:SEQ_W] == before_head_record[SEQ_LSB+:SEQ_W]);
   wire write_old_tail = splice && before_present && !old_tail_single;
+
+  // pending starts
+  reg [QUEUES-1:0] granted;
+
+  always @* begin
+    granted = {QUEUES{1'b0}};
+    for (i = 0; i < PORTS; i = i + 1) begin
+      if (occ_start_valid[i]) granted[occ_start_queue[i*QUEUE_W+:QUEUE_W]] = 1'b1;
+    end
+  end
 
   // queue registers: head advance, then unlink, then splice
   always @(posedge clk) begin
     if (!rst_n) begin
-      present_reg <= {QUEUES{1'b0}};
+      present_reg     <= {QUEUES{1'b0}};
+      pending_reg     <= {QUEUES{1'b0}};
+      detach_wait_reg <= {QUEUES{1'b0}};
       for (i = 0; i < QUEUES; i = i + 1) splice_seq_reg[i] <= {SEQ_W{1'b0}};
     end else begin
-      if (detach_apply) present_reg[detach_queue] <= detach_present;
+      present_reg     <= (present_reg & ~detach_apply) | (detach_present & detach_apply);
+      pending_reg     <= (pending_reg & ~detach_apply) | granted;
+      detach_wait_reg <= detach_grant;
       if (unlink) present_reg[unlink_queue] <= unlink_present;
       if (splice) begin
         present_reg[splice_queue]    <= 1'b1;
@@ -298,9 +283,15 @@ module sbm_link_queues #(
   end
 
   always @(posedge clk) begin
-    if (detach_apply) begin
-      head_cell_reg[detach_queue] <= detach_head_cell;
-      head_record_reg[detach_queue*REC_W+:REC_W] <= detach_head_record;
+    for (i = 0; i < QUEUES; i = i + 1) begin
+      if (detach_apply[i]) begin
+        head_cell_reg[i] <= detach_head_cell[i*CELL_W+:CELL_W];
+        head_record_reg[i*REC_W+:REC_W] <= detach_head_record[i*REC_W+:REC_W];
+      end
+      if (detach_grant[i]) begin
+        detach_next_reg[i] <= detach_addr[i*CELL_W+:CELL_W];
+        detach_bank_reg[i] <= detach_addr[i*CELL_W+CHUNK_SHIFT+:BANK_W];
+      end
     end
     if (unlink) begin
       head_cell_reg[unlink_queue] <= unlink_new_head;
@@ -316,83 +307,38 @@ module sbm_link_queues #(
         head_record_reg[splice_queue*REC_W+:REC_W] <= splice_record;
       end else begin
         head_cell_reg[splice_queue] <= before_head;
-        head_record_reg[splice_queue*REC_W+:REC_W] <= old_tail_single ? old_tail_record : before_head_record;
+        head_record_reg[splice_queue*REC_W+:REC_W] <= old_tail_single ? old_tail_record :
+            before_head_record;
       end
     end
   end
 
-  // pending starts
-  reg [QUEUES-1:0] granted;
-
-  always @* begin
-    granted = {QUEUES{1'b0}};
-    for (i = 0; i < PORTS; i = i + 1) begin
-      if (occ_start_valid[i]) granted[occ_start_queue[i*QUEUE_W+:QUEUE_W]] = 1'b1;
-    end
-  end
-
-  wire [QUEUES-1:0] one_queue = {{(QUEUES - 1) {1'b0}}, 1'b1};
-  wire [QUEUES-1:0] detach_done = detach_apply ? (one_queue << detach_queue) : {QUEUES{1'b0}};
-
-  always @(posedge clk) begin
-    if (!rst_n) pending_reg <= {QUEUES{1'b0}};
-    else pending_reg <= (pending_reg & ~detach_done) | granted;
-  end
-
-  // record writes in order: pred, succ, old tail
+  // record banks, writes in order: pred, succ, old tail
   wire [2:0] push = {write_old_tail, write_succ, write_pred};
-  wire [1:0] push_count = {1'b0, push[0]} + {1'b0, push[1]} + {1'b0, push[2]};
-  wire write_pop = !write_idle;
+  // a walk read waits for room, because its unlink may follow in the next cycle
+  wire walk_read_request_room = walk_read_request && record_room;
 
-  always @(posedge clk) begin
-    if (!rst_n) begin
-      write_head_reg  <= {WRITE_PTR_W{1'b0}};
-      write_tail_reg  <= {WRITE_PTR_W{1'b0}};
-      write_count_reg <= {WRITE_COUNT_W{1'b0}};
-    end else begin
-      write_tail_reg <= write_tail_reg + {1'b0, push_count};
-      if (write_pop) write_head_reg <= write_head_reg + 1'b1;
-      write_count_reg <= write_count_reg + {2'b00, push_count} - {3'b000, write_pop};
-    end
-  end
-
-  wire [WRITE_PTR_W-1:0] slot_succ = write_tail_reg + {2'b00, push[0]};
-  wire [WRITE_PTR_W-1:0] slot_tail = slot_succ + {2'b00, push[1]};
-
-  always @(posedge clk) begin
-    if (push[0]) begin
-      write_addr_reg[write_tail_reg] <= unlink_pred_cell;
-      write_data_reg[write_tail_reg] <= pred_record;
-    end
-    if (push[1]) begin
-      write_addr_reg[slot_succ] <= unlink_succ_cell;
-      write_data_reg[slot_succ] <= succ_record;
-    end
-    if (push[2]) begin
-      write_addr_reg[slot_tail] <= before_tail;
-      write_data_reg[slot_tail] <= old_tail_record;
-    end
-  end
-
-  assign walk_read_grant = walk_read_request && write_idle && !detach_issue;
-
-  // a read is issued only with no write queued, so the single port never
-  // sees both in one cycle
-  wire record_read = detach_issue || walk_read_grant;
-
-  sbm_ram_sp #(
-      .WIDTH(REC_W),
-      .DEPTH(1 << CELL_W)
-  ) u_record_ram (
-      .clk(clk),
-      .enable(record_read || write_pop),
-      .write(write_pop),
-      .addr      (write_pop ? write_addr_reg[write_head_reg] : (detach_issue ? pick_next : walk_read_addr)),
-      .write_data(write_data_reg[write_head_reg]),
-      .read_data(ram_read_data)
+  sbm_link_records #(
+      .CELL_W     (CELL_W),
+      .REC_W      (REC_W),
+      .BANK_W     (BANK_W),
+      .WRITE_DEPTH(WRITE_DEPTH)
+  ) u_records (
+      .clk           (clk),
+      .rst_n         (rst_n),
+      .push          (push),
+      .push_cell     ({before_tail, unlink_succ_cell, unlink_pred_cell}),
+      .push_record   ({old_tail_record, succ_record, pred_record}),
+      .write_room    (record_room),
+      .detach_request(detach_request),
+      .detach_addr   (detach_addr),
+      .detach_grant  (detach_grant),
+      .walk_request  (walk_read_request_room),
+      .walk_addr     (walk_read_addr),
+      .walk_grant    (walk_read_grant),
+      .read_data     (bank_read_data),
+      .walk_data     (record_read_data)
   );
-
-  assign record_read_data = ram_read_data;
 
   // views for the walk
   assign walk_present = present_reg[walk_queue];
@@ -409,7 +355,6 @@ module sbm_link_queues #(
   assign snoop_cell = splice_first_cell;
 
   // head registers for occupancy and the dequeue ports
-  genvar q;
   generate
     for (q = 0; q < QUEUES; q = q + 1) begin : g_head
       // links and sequence stay inside the link memory

@@ -36,6 +36,7 @@ module sbm_link_walk #(
     output wire [CELL_W-1:0] record_addr,
     input  wire              record_grant,
     input  wire [ REC_W-1:0] record_data,
+    input  wire              record_room,
 
     output wire              link_request,
     output wire [CELL_W-1:0] link_addr,
@@ -233,7 +234,7 @@ module sbm_link_walk #(
   wire start_single = (start_cell == start_record[LAST_LSB+:CELL_W]);
 
   wire succ_in_ram = !newest_tail_reg && (newest_next_reg != tail_cell);
-  wire succ_now = (state_reg == STATE_SUCC) && !succ_in_ram;
+  wire succ_now = (state_reg == STATE_SUCC) && !succ_in_ram && record_room;
 
   always @* begin
     state_next        = state_reg;

@@ -11,10 +11,12 @@ rtl/sbm_free_cells.v
 rtl/sbm_free_cells_alloc.v
 rtl/sbm_free_cells_bank.v
 rtl/sbm_link_arbiter.v
+rtl/sbm_link_banks.v
 rtl/sbm_link_builder.v
 rtl/sbm_link_commit.v
 rtl/sbm_link_mem.v
 rtl/sbm_link_queues.v
+rtl/sbm_link_records.v
 rtl/sbm_link_walk.v
 rtl/sbm_occupancy.v
 rtl/sbm_pushout.v

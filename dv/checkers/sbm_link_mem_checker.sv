@@ -8,6 +8,7 @@ module sbm_link_mem_checker #(
     input logic                rst_n,
     input logic [         3:0] lm_append_ready,
     input logic [         3:0] tr_append_valid,
+    input logic [         3:0] tr_append_last,
     input logic [         7:0] dq_read_valid,
     input logic [8*CELL_W-1:0] dq_read_addr,
     input logic [         7:0] lm_read_ready,
@@ -19,16 +20,12 @@ module sbm_link_mem_checker #(
     input logic                lm_evict_run_valid,
     input logic                po_evict_run_ready,
     input logic [  CELL_W+1:0] lm_evict_run,
-    input logic [        13:0] link_grant
+    input logic                splice
 );
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
-
-  // single-port link ram
-  a_link_one_grant :
-  assert property ($onehot0(link_grant));
 
   // runs and the unlink come from a walk in progress
   a_runs_in_walk :
@@ -49,10 +46,37 @@ module sbm_link_mem_checker #(
     assert property (dq_read_valid[port] && !lm_read_ready[port] |=> dq_read_valid[port] && $stable(
         dq_read_addr[port*CELL_W+:CELL_W]
     ));
-    // the shared clients alternate with the queue-state engines and take turns among twelve
+    // a bank serves its thirteen clients in rotating order
     a_read_granted :
-    assert property (dq_read_valid[port] |-> ##[0:26] lm_read_ready[port]);
+    assert property (dq_read_valid[port] |-> ##[0:12] lm_read_ready[port]);
   end
+
+  // a packet is spliced within the splice bound of its last beat, tickets in order
+  longint cycle = 0;
+  longint ticket_cycle[$];
+  longint splice_longest = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    if (!rst_n) begin
+      ticket_cycle.delete();
+    end else begin
+      if (splice) begin
+        a_splice_ticket : assert (ticket_cycle.size() != 0);
+        if (ticket_cycle.size() != 0) begin
+          longint waited;
+          waited = cycle - ticket_cycle.pop_front();
+          a_splice_bound : assert (waited <= `SBM_START_SPLICE_BOUND);
+          if (waited > splice_longest) splice_longest = waited;
+        end
+      end
+      for (int pipe = 0; pipe < 4; pipe++) begin
+        if (tr_append_valid[pipe] && tr_append_last[pipe]) ticket_cycle.push_back(cycle);
+      end
+    end
+  end
+
+  final $display("link memory: longest splice %0d cycles after the last beat", splice_longest);
 
   // append fifo never overflows
   for (genvar pipe = 0; pipe < 4; pipe++) begin : g_pipe
@@ -71,22 +95,35 @@ module sbm_link_queues_checker #(
     input logic [63:0] pending_reg,
     input logic [63:0] lm_head_valid,
     input logic [63:0] po_queue_busy,
-    input logic        detach_apply,
-    input logic [ 5:0] detach_queue,
-    input logic        detach_read_reg,
+    input logic [63:0] detach_apply,
+    input logic [63:0] detach_wait_reg,
+    input logic [63:0] detach_request,
+    input logic [63:0] detach_grant,
     input logic        unlink,
     input logic [ 5:0] unlink_queue,
-    input logic        unlink_pred_valid,
-    input logic        unlink_succ_valid,
     input logic        splice,
     input logic [ 5:0] splice_queue,
-    input logic        record_read,
-    input logic        write_pop,
-    input logic [ 3:0] write_count_reg,
-    input logic [ 1:0] push_count,
     input logic [ 7:0] occ_start_valid,
     input logic [47:0] occ_start_queue
 );
+
+  // the head advance term of the start bound counts from the start
+  localparam int DETACH_BOUND = `SBM_START_HEAD_BOUND - 2;
+  longint cycle = 0;
+  longint pending_since[64];
+  longint detach_longest = 0;
+
+  always @(posedge clk) begin
+    cycle <= cycle + 1;
+    for (int queue = 0; queue < 64; queue++) begin
+      if (rst_n && pending_reg[queue] && !$past(pending_reg[queue])) pending_since[queue] = cycle;
+      if (rst_n && detach_apply[queue] && cycle - pending_since[queue] > detach_longest)
+        detach_longest = cycle - pending_since[queue];
+    end
+  end
+
+  final $display("link memory: longest head advance %0d cycles after the pending start",
+                 detach_longest);
 
   default clocking cb @(posedge clk);
   endclocking
@@ -94,29 +131,106 @@ module sbm_link_queues_checker #(
 
   // head advance and unlink never meet on one queue
   a_detach_unlink_apart :
-  assert property (detach_apply && unlink |-> detach_queue != unlink_queue);
+  assert property (unlink |-> !detach_apply[unlink_queue]);
   a_unlink_no_pending :
   assert property (unlink |-> !pending_reg[unlink_queue]);
   a_unlink_present :
   assert property (unlink |-> present_reg[unlink_queue]);
-  a_detach_pending :
-  assert property (detach_apply |-> pending_reg[detach_queue] && present_reg[detach_queue]);
   a_unlink_under_claim :
   assert property (unlink |-> po_queue_busy[unlink_queue]);
-
-  // record writes, and reads only with no write queued
-  a_record_port :
-  assert property (!(record_read && write_pop));
-  a_write_room :
-  assert property (write_count_reg + push_count <= 8);
 
   // a head is offered only when it is the queue's settled oldest packet
   a_head_valid :
   assert property (lm_head_valid == (present_reg & ~pending_reg & ~po_queue_busy));
 
+  for (genvar queue = 0; queue < 64; queue++) begin : g_queue
+    a_detach_pending :
+    assert property (detach_apply[queue] |-> pending_reg[queue] && present_reg[queue]);
+    a_grant_requested :
+    assert property (detach_grant[queue] |-> detach_request[queue]);
+    a_wait_one_cycle :
+    assert property (detach_wait_reg[queue] |-> detach_apply[queue]);
+    a_request_held :
+    assert property (detach_request[queue] && !detach_grant[queue] |=> detach_request[queue]);
+    a_detach_bound :
+    assert property ($rose(pending_reg[queue]) |-> ##[0:DETACH_BOUND] detach_apply[queue]);
+  end
+
   for (genvar port = 0; port < 8; port++) begin : g_grant
     a_grant_on_head :
     assert property (occ_start_valid[port] |-> lm_head_valid[occ_start_queue[port*6+:6]]);
+  end
+
+endmodule
+
+module sbm_link_banks_checker #(
+    parameter BANK_W  = 4,
+    parameter WRITERS = 4,
+    parameter READERS = 9
+) (
+    input logic                                  clk,
+    input logic                                  rst_n,
+    input logic [           WRITERS+READERS-1:0] request,
+    input logic [           WRITERS+READERS-1:0] grant,
+    input logic [(1<<BANK_W)*(WRITERS+READERS)-1:0] bank_grant
+);
+
+  localparam int CLIENTS = WRITERS + READERS;
+  localparam int BANKS = 1 << BANK_W;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  a_grant_requested :
+  assert property ((grant & ~request) == '0);
+
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    a_one_per_bank :
+    assert property ($onehot0(bank_grant[bank*CLIENTS+:CLIENTS]));
+  end
+
+  for (genvar client = 0; client < CLIENTS; client++) begin : g_client
+    a_one_bank :
+    assert property ($onehot0(bank_grant_of(client)));
+  end
+
+  function automatic logic [BANKS-1:0] bank_grant_of(input int client);
+    for (int bank = 0; bank < BANKS; bank++) bank_grant_of[bank] = bank_grant[bank*CLIENTS+client];
+  endfunction
+
+endmodule
+
+module sbm_link_records_checker #(
+    parameter BANK_W      = 4,
+    parameter WRITE_DEPTH = 8
+) (
+    input logic                                          clk,
+    input logic                                          rst_n,
+    input logic [                       (1<<BANK_W)-1:0] bank_walk_grant,
+    input logic [                                  63:0] detach_grant,
+    input logic [(1<<BANK_W)*($clog2(WRITE_DEPTH)+1)-1:0] bank_count,
+    input logic [(1<<BANK_W)*($clog2(WRITE_DEPTH)+1)-1:0] bank_push_count
+);
+
+  localparam int BANKS = 1 << BANK_W;
+  localparam int COUNT_W = $clog2(WRITE_DEPTH) + 1;
+
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // one read a bank and a cycle, from the walk or one head advance
+  a_walk_one_bank :
+  assert property ($onehot0(bank_walk_grant));
+  a_reads_per_bank :
+  assert property ($countones(detach_grant) + $countones(bank_walk_grant) <= BANKS);
+
+  // a bank's write queue never overflows
+  for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    a_write_fits :
+    assert property (bank_count[bank*COUNT_W+:COUNT_W] + bank_push_count[bank*COUNT_W+:COUNT_W]
+        <= WRITE_DEPTH);
   end
 
 endmodule
@@ -167,3 +281,14 @@ bind sbm_link_mem sbm_link_mem_checker #(
 bind sbm_link_queues sbm_link_queues_checker #(.CELL_W(CELL_W)) u_queues_checker (.*);
 
 bind sbm_link_walk sbm_link_walk_checker #(.CELL_W(CELL_W)) u_walk_checker (.*);
+
+bind sbm_link_banks sbm_link_banks_checker #(
+    .BANK_W (BANK_W),
+    .WRITERS(WRITERS),
+    .READERS(READERS)
+) u_banks_checker (.*);
+
+bind sbm_link_records sbm_link_records_checker #(
+    .BANK_W     (BANK_W),
+    .WRITE_DEPTH(WRITE_DEPTH)
+) u_records_checker (.*);

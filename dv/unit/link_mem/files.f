@@ -4,6 +4,8 @@ rtl/sbm_ram_sp.v
 rtl/models/fakeram7_256x32.v
 rtl/models/fakeram7_2048x39.v
 rtl/sbm_link_arbiter.v
+rtl/sbm_link_banks.v
+rtl/sbm_link_records.v
 rtl/sbm_link_builder.v
 rtl/sbm_link_commit.v
 rtl/sbm_link_walk.v

@@ -172,6 +172,37 @@ module tb_link_mem;
       .fc_po_free_ready     (fc_po_free_ready)
   );
 
+  // the run ram banks alone, for directed bank tests
+  localparam BANK_W = 4;
+  localparam BANKS = 1 << BANK_W;
+  localparam WRITERS = 4;
+  localparam READERS = 9;
+  localparam CLIENTS = WRITERS + READERS;
+
+  logic [         CLIENTS-1:0] bank_request;
+  logic [  CLIENTS*CELL_W-1:0] bank_addr;
+  logic [   WRITERS*RUN_W-1:0] bank_write_data;
+  logic [         CLIENTS-1:0] bank_grant;
+  logic [         READERS-1:0] bank_read_valid;
+  logic [   READERS*RUN_W-1:0] bank_read_data;
+
+  sbm_link_banks #(
+      .CELL_W (CELL_W),
+      .RUN_W  (RUN_W),
+      .BANK_W (BANK_W),
+      .WRITERS(WRITERS),
+      .READERS(READERS)
+  ) banks (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .request     (bank_request),
+      .request_addr(bank_addr),
+      .write_data  (bank_write_data),
+      .grant       (bank_grant),
+      .read_valid  (bank_read_valid),
+      .read_data   (bank_read_data)
+  );
+
   always #5 clk = ~clk;
 
   // results
@@ -271,6 +302,8 @@ module tb_link_mem;
   int search_walks = 0;
   int walk_waits = 0;
   longint walk_cycles = 0;
+  int link_parallel = 0;
+  int link_widest = 0;
 
   // cells
   function automatic void return_cell(int slot);
@@ -650,6 +683,8 @@ module tb_link_mem;
     // walks held by a start on their queue, and walk occupancy
     if (dut.u_walk.state_reg == 1 && dut.u_walk.detach_busy) walk_waits++;
     if (dut.u_walk.busy) walk_cycles++;
+    if ($countones(dut.link_grant) > 1) link_parallel++;
+    if ($countones(dut.link_grant) > link_widest) link_widest = $countones(dut.link_grant);
 
     // splices in commit order
     if (dut.splice) begin
@@ -953,6 +988,152 @@ module tb_link_mem;
     end
   endtask
 
+  // bank tests: a shadow of the run entries, requests held until granted
+  logic [RUN_W-1:0] bank_shadow[NUM_CELLS];
+  bit bank_written[NUM_CELLS];
+  int bank_wait[CLIENTS];
+  int bank_expect[READERS][$];
+  int bank_longest = 0;
+  int bank_full_cycles = 0;
+  int bank_conflicts = 0;
+
+  function automatic int bank_of(int address);
+    return (address >> 2) % BANKS;
+  endfunction
+
+  function automatic int cell_in_bank(int bank, int row);
+    return ((row >> 2) << (BANK_W + 2)) | (bank << 2) | (row & 3);
+  endfunction
+
+  task automatic bank_request_set(int client, int address);
+    bank_request[client] = 1'b1;
+    bank_addr[client*CELL_W+:CELL_W] = address;
+    if (client < WRITERS) bank_write_data[client*RUN_W+:RUN_W] = {$urandom, $urandom};
+  endtask
+
+  // one clock: check the grants and read returns of the cycle that ends
+  task automatic bank_clock();
+    int banks_asked[BANKS];
+    int asked = 0;
+    logic [CLIENTS-1:0] granted;
+    @(posedge clk);
+    granted = bank_grant;
+    for (int bank = 0; bank < BANKS; bank++) banks_asked[bank] = 0;
+    for (int reader = 0; reader < READERS; reader++) begin
+      if (bank_read_valid[reader]) begin
+        check(bank_expect[reader].size() != 0, $sformatf("reader %0d returned unasked", reader));
+        if (bank_expect[reader].size() != 0) begin
+          int address = bank_expect[reader].pop_front();
+          check(bank_read_data[reader*RUN_W+:RUN_W] == bank_shadow[address], $sformatf(
+                "reader %0d read of cell %0d returned stale data", reader, address));
+        end
+      end
+    end
+    for (int client = 0; client < CLIENTS; client++) begin
+      int address = bank_addr[client*CELL_W+:CELL_W];
+      if (!bank_request[client]) continue;
+      asked++;
+      banks_asked[bank_of(address)]++;
+      if (bank_grant[client]) begin
+        if (client < WRITERS) begin
+          bank_shadow[address] = bank_write_data[client*RUN_W+:RUN_W];
+          bank_written[address] = 1'b1;
+        end else begin
+          bank_expect[client-WRITERS].push_back(address);
+        end
+        if (bank_wait[client] > bank_longest) bank_longest = bank_wait[client];
+        bank_wait[client] = 0;
+      end else begin
+        bank_wait[client]++;
+        check(bank_wait[client] < CLIENTS, $sformatf(
+              "client %0d waited %0d cycles on bank %0d", client, bank_wait[client], bank_of(address)));
+      end
+    end
+    for (int bank = 0; bank < BANKS; bank++) if (banks_asked[bank] > 1) bank_conflicts++;
+    if (asked == CLIENTS && granted == '1) bank_full_cycles++;
+    #1;
+    bank_request = bank_request & ~granted;
+  endtask
+
+  // reads go to written cells only, so the shadow holds what they must return
+  function automatic int bank_written_cell(int bank);
+    for (int tries = 0; tries < 64; tries++) begin
+      int address = cell_in_bank(bank, $urandom_range(NUM_CELLS / BANKS - 1));
+      if (bank_written[address]) return address;
+    end
+    return -1;
+  endfunction
+
+  task automatic bank_tests();
+    int order[$];
+    bank_request = '0;
+    bank_addr = '0;
+    bank_write_data = '0;
+    for (int client = 0; client < CLIENTS; client++) bank_wait[client] = 0;
+
+    // fill every bank
+    for (int row = 0; row < NUM_CELLS / BANKS; row++) begin
+      for (int bank = 0; bank < BANKS; bank += WRITERS) begin
+        for (int client = 0; client < WRITERS; client++) begin
+          bank_request_set(client, cell_in_bank(bank + client, row));
+        end
+        bank_clock();
+        while (bank_request != '0) bank_clock();
+      end
+    end
+
+    // every client in one cycle, on thirteen different banks
+    for (int round = 0; round < 32; round++) begin
+      int first_bank = $urandom_range(BANKS - 1);
+      for (int client = 0; client < CLIENTS; client++) begin
+        int bank = (first_bank + client) % BANKS;
+        if (client < WRITERS) bank_request_set(client, cell_in_bank(bank, $urandom_range(15)));
+        else bank_request_set(client, bank_written_cell(bank));
+      end
+      bank_clock();
+      check(bank_request == '0, $sformatf("round %0d: not every client went in one cycle", round));
+      while (bank_request != '0) bank_clock();
+    end
+    check(bank_full_cycles == 32, $sformatf("%0d of 32 cycles granted every client",
+                                            bank_full_cycles));
+
+    // same-bank bursts: one grant a cycle, every client within thirteen cycles
+    for (int round = 0; round < 16; round++) begin
+      int bank = $urandom_range(BANKS - 1);
+      int cycles = 0;
+      for (int client = 0; client < CLIENTS; client++) begin
+        if (client < WRITERS) bank_request_set(client, cell_in_bank(bank, $urandom_range(15)));
+        else bank_request_set(client, bank_written_cell(bank));
+      end
+      while (bank_request != '0) begin
+        logic [CLIENTS-1:0] waiting = bank_request;
+        bank_clock();
+        check($countones(waiting & ~bank_request) == 1, "a same-bank burst took two grants in a cycle");
+        cycles++;
+      end
+      check(cycles == CLIENTS, $sformatf("same-bank burst took %0d cycles", cycles));
+    end
+
+    // random traffic with conflicts
+    repeat (4000) begin
+      for (int client = 0; client < CLIENTS; client++) begin
+        if (!bank_request[client] && $urandom_range(99) < 60) begin
+          int bank = $urandom_range(3) == 0 ? 5 : $urandom_range(BANKS - 1);
+          if (client < WRITERS) bank_request_set(client, cell_in_bank(bank, $urandom_range(15)));
+          else bank_request_set(client, bank_written_cell(bank));
+        end
+      end
+      bank_clock();
+    end
+    while (bank_request != '0) bank_clock();
+    repeat (2) bank_clock();
+    for (int reader = 0; reader < READERS; reader++) begin
+      check(bank_expect[reader].size() == 0, $sformatf("reader %0d read lost", reader));
+    end
+    check(bank_conflicts > 1000, $sformatf("only %0d bank conflicts", bank_conflicts));
+    $display("run ram banks: %0d conflicts, longest wait %0d cycles", bank_conflicts, bank_longest);
+  endtask
+
   initial begin
     int p0;
     int expected[$];
@@ -992,8 +1173,13 @@ module tb_link_mem;
     run_stall = 1'b0;
     fc_po_free_ready = 1'b1;
 
+    bank_request = '0;
+    bank_addr = '0;
+    bank_write_data = '0;
     repeat (4) @(posedge clk);
     #1 rst_n = 1'b1;
+
+    bank_tests();
 
     // named walk with newer commits above it
     ids.delete();
@@ -1164,11 +1350,11 @@ module tb_link_mem;
       drain();
     end
 
-    // eight starts at once keep the head advance busy, so walks wait for it
+    // eight starts at once: the heads advance side by side, the claimed queues then walk;
+    // the unclaimed ones are offered again within three cycles
     begin
-      int waits_before;
       int middle[8];
-      waits_before = walk_waits;
+      int hidden;
       for (int port = 0; port < 8; port++) begin
         ids.delete();
         for (int i = 0; i < 3; i++) send(port * 8 + 2, 1);
@@ -1191,6 +1377,13 @@ module tb_link_mem;
       record_beyond_pipe[0] = decide_beyond;
       record_first_pipe[0] = decide_first;
       record_seq_pipe[0] = decide_seq;
+      step(1);
+      hidden = 0;
+      while (hidden < 8 && (lm_head_valid & 64'h0404_0404) != 64'h0404_0404) begin
+        step(1);
+        hidden++;
+      end
+      check(hidden <= 3, $sformatf("eight head advances took %0d cycles", hidden + 1));
       settle(2000);
       for (int port = 0; port < 8; port++) begin
         check(queue_order[port*8+2].size() == (port >= 4 ? 1 : 2), $sformatf(
@@ -1201,7 +1394,42 @@ module tb_link_mem;
         check(queue_order[port*8+2][0] == middle[port], $sformatf(
               "queue %0d lost its middle packet", port * 8 + 2));
       end
-      check(walk_waits > waits_before, "no walk waited for a head advance");
+      drain();
+    end
+
+    // a started head's first cell comes back as the new tail of its queue
+    // while the head advance still waits for its read
+    begin
+      int reused;
+      int late;
+      ids.delete();
+      send(60, 1);
+      send(60, 2);
+      send(60, 2);
+      settle(2000);
+      step(1);
+      reused = packet_cells[ids[0]][0];
+      force dut.u_queues.detach_request = '0;
+      occ_start_valid = '0;
+      start_head(60);
+      for (int i = 0; i < 40 && !free_cell[reused]; i++) step(1);
+      check(free_cell[reused], "the started head's cell did not come back");
+      late = new_packet(0, 60, 1);
+      free_cell[packet_cells[late][0]] = 1'b1;
+      free_count++;
+      packet_cells[late].delete();
+      take_cell(late, reused);
+      split_runs(late);
+      for (int i = 0; i < 400 && commit_order.size() + pipe_todo[0].size() != 0; i++) step(1);
+      check(dut.u_queues.tail_cell_reg[60] == reused && dut.u_queues.pending_reg[60],
+            "the reused cell is not the tail of a queue with its head advance pending");
+      step(4);
+      release dut.u_queues.detach_request;
+      step(4);
+      expected = '{ids[1], ids[2], late};
+      check(queue_is(60, expected), "head advance lost packets when the tail reused its cell");
+      check(dut.u_queues.present_reg[60] && dut.u_queues.head_cell_reg[60] == packet_cells[ids[1]][0],
+            "head advance emptied the queue or took the wrong head");
       drain();
     end
 
@@ -1233,6 +1461,10 @@ module tb_link_mem;
              committed, started, evicted, beyond_evicted, straddlers, search_walks);
     $display("walk busy %0d cycles, %0.2f cycles per evicted packet, %0d cycles held by a start",
              walk_cycles, real'(walk_cycles) / evicted, walk_waits);
+    $display("link ram: %0d cycles with two or more accesses, at most %0d in one cycle",
+             link_parallel, link_widest);
+    check(link_parallel > 1000 && link_widest >= 4, "link ram accesses never ran side by side");
+    check(walk_waits > 0, "no walk waited for a head advance");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_link_mem failed");
     $finish;
