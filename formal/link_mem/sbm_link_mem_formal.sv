@@ -117,9 +117,9 @@ module sbm_link_mem_formal #(
   // logical contents of the record ram, as queued for writing
   logic [      REC_W-1:0] shadow_record      [CELLS];
   logic [      CELLS-1:0] shadow_written;
-  logic                   read_check_reg;
-  logic                   read_written_reg;
-  logic [      REC_W-1:0] read_expected_reg;
+  logic [            2:0] read_check_reg;
+  logic [            2:0] read_written_reg;
+  logic [      REC_W-1:0] read_expected_reg  [    3];
 
   logic [            3:0] lm_append_ready;
 
@@ -212,8 +212,10 @@ module sbm_link_mem_formal #(
   assign po_walk_valid = !init_reg && !walk_open_reg && walk_request;
   assign po_queue_busy = walk_open_reg ? (64'd1 << queue_of(walk_queue_reg)) : 64'd0;
 
+  // record write queues of four, the least that holds one splice and one unlink
   sbm_link_mem #(
-      .NUM_CELLS(NUM_CELLS)
+      .NUM_CELLS  (NUM_CELLS),
+      .WRITE_DEPTH(4)
   ) dut (
       .clk                  (clk),
       .rst_n                (rst_n),
@@ -263,8 +265,7 @@ module sbm_link_mem_formal #(
   wire [  CELL_W-1:0] splice_cell = dut.splice_first_cell;
   wire [        63:0] present = dut.u_queues.present_reg;
   wire [        63:0] pending = dut.u_queues.pending_reg;
-  wire                detach_apply = dut.u_queues.detach_apply;
-  wire [         5:0] detach_queue = dut.u_queues.detach_queue;
+  wire [        63:0] detach_apply = dut.u_queues.detach_apply;
   wire                unlink = dut.u_queues.unlink;
   wire [         5:0] unlink_queue = dut.u_queues.unlink_queue;
   wire [         2:0] record_push = dut.u_queues.push;
@@ -274,9 +275,23 @@ module sbm_link_mem_formal #(
   wire [   REC_W-1:0] push_succ_record = dut.u_queues.succ_record;
   wire [  CELL_W-1:0] push_tail_cell = dut.u_queues.before_tail;
   wire [   REC_W-1:0] push_tail_record = dut.u_queues.old_tail_record;
-  wire                record_read = dut.u_queues.record_read;
-  wire [  CELL_W-1:0] record_read_addr = dut.u_queues.u_record_ram.addr;
-  wire [   REC_W-1:0] record_read_data = dut.u_queues.ram_read_data;
+  // record reads: the walk's, and the head advances of both queues
+  wire [         2:0] record_read = {
+    dut.u_queues.detach_grant[QUEUE_B],
+    dut.u_queues.detach_grant[QUEUE_A],
+    dut.u_queues.walk_read_grant
+  };
+  wire [  CELL_W-1:0] record_read_addr                                  [3];
+  wire [   REC_W-1:0] record_read_data                                  [3];
+  wire [64*CELL_W-1:0] detach_addr = dut.u_queues.detach_addr;
+  wire [64*REC_W-1:0] detach_record = dut.u_queues.detach_head_record;
+
+  assign record_read_addr[0] = dut.u_queues.walk_read_addr;
+  assign record_read_addr[1] = detach_addr[QUEUE_A*CELL_W+:CELL_W];
+  assign record_read_addr[2] = detach_addr[QUEUE_B*CELL_W+:CELL_W];
+  assign record_read_data[0] = dut.u_queues.record_read_data;
+  assign record_read_data[1] = detach_record[QUEUE_A*REC_W+:REC_W];
+  assign record_read_data[2] = detach_record[QUEUE_B*REC_W+:REC_W];
   wire [  CELL_W-1:0] head_cell                                         [2];
   wire [   REC_W-1:0] head_record                                       [2];
   wire [  CELL_W-1:0] tail_cell                                         [2];
@@ -453,7 +468,7 @@ module sbm_link_mem_formal #(
       walk_open_reg <= 1'b0;
       runs_open_reg <= 1'b0;
       read_wait_reg <= 1'b0;
-      read_check_reg <= 1'b0;
+      read_check_reg <= '0;
     end else begin
       next_cell <= beat_next;
 
@@ -557,9 +572,11 @@ module sbm_link_mem_formal #(
         shadow_record[push_tail_cell]  <= push_tail_record;
         shadow_written[push_tail_cell] <= 1'b1;
       end
-      read_check_reg <= record_read;
-      read_written_reg <= shadow_written[record_read_addr];
-      read_expected_reg <= shadow_record[record_read_addr];
+      for (int reader = 0; reader < 3; reader++) begin
+        read_check_reg[reader] <= record_read[reader];
+        read_written_reg[reader] <= shadow_written[record_read_addr[reader]];
+        read_expected_reg[reader] <= shadow_record[record_read_addr[reader]];
+      end
     end
   end
 
@@ -635,7 +652,7 @@ module sbm_link_mem_formal #(
         assert (!pending[unlink_queue]);
         assert (!(start_request[0] && unlink_queue == QUEUE_A));
         assert (!(start_request[1] && unlink_queue == QUEUE_B));
-        if (detach_apply) assert (detach_queue != unlink_queue);
+        assert (!detach_apply[unlink_queue]);
       end
 `endif
 
@@ -655,9 +672,11 @@ module sbm_link_mem_formal #(
 
 `ifdef CHECK_LINKS
       // record reads return what was written
-      if (read_check_reg) begin
-        assert (read_written_reg);
-        assert (record_read_data == read_expected_reg);
+      for (int reader = 0; reader < 3; reader++) begin
+        if (read_check_reg[reader]) begin
+          assert (read_written_reg[reader]);
+          assert (record_read_data[reader] == read_expected_reg[reader]);
+        end
       end
 
       // settled queues: every record links its neighbours
@@ -687,8 +706,8 @@ module sbm_link_mem_formal #(
   always @* begin
     if (!init_reg && rst_n) begin
       cover (splice && unlink && splice_queue == unlink_queue);
-      cover (splice && detach_apply && splice_queue == detach_queue);
-      cover (splice && detach_apply && unlink);
+      cover (splice && detach_apply[splice_queue]);
+      cover (splice && (|detach_apply) && unlink);
       cover (unlink && dut.u_queues.succ_is_tail && splice && splice_queue == unlink_queue);
       cover (lm_evict_packet_valid && !evict_named && evict_cells > beyond_left_reg);
       cover (dut.u_walk.newest_spliced);

@@ -50,9 +50,8 @@ module sbm_link_mem_sva #(
     input logic [64*REC_W-1:0] tail_records,
     input logic [        15:0] splice_seq  [64],
 
-    input logic       detach_apply,
-    input logic [5:0] detach_queue,
-    input logic       unlink,
+    input logic [63:0] detach_apply,
+    input logic        unlink,
     input logic [5:0] unlink_queue,
 
     input logic [       2:0] record_push,
@@ -62,9 +61,12 @@ module sbm_link_mem_sva #(
     input logic [ REC_W-1:0] push_succ_record,
     input logic [CELL_W-1:0] push_tail_cell,
     input logic [ REC_W-1:0] push_tail_record,
-    input logic              record_read,
-    input logic [CELL_W-1:0] record_read_addr,
-    input logic [ REC_W-1:0] record_read_data
+    input logic                walk_read,
+    input logic [  CELL_W-1:0] walk_read_addr,
+    input logic [   REC_W-1:0] walk_read_data,
+    input logic [        63:0] detach_read,
+    input logic [64*CELL_W-1:0] detach_read_addr,
+    input logic [ 64*REC_W-1:0] detach_read_data
 );
 
   localparam int CELLS = NUM_CELLS;
@@ -135,9 +137,9 @@ module sbm_link_mem_sva #(
   // logical contents of the record ram, as queued for writing
   logic [ REC_W-1:0] shadow_record          [ CELLS];
   logic [ CELLS-1:0] shadow_written;
-  logic              read_check;
-  logic              read_written;
-  logic [ REC_W-1:0] read_expected;
+  logic [    QUEUES:0] read_check;
+  logic [    QUEUES:0] read_written;
+  logic [ REC_W-1:0] read_expected[QUEUES+1];
 
   // results of the cycle's list walk and command check
   logic [QUEUES-1:0] links_bad;
@@ -229,7 +231,7 @@ module sbm_link_mem_sva #(
       expected_any <= '0;
       walk_open <= 1'b0;
       runs_open <= 1'b0;
-      read_check <= 1'b0;
+      read_check <= '0;
       walk_expected_valid <= 1'b0;
     end else begin
       logic [ SEQ_W-1:0] commits [QUEUES];
@@ -339,9 +341,14 @@ module sbm_link_mem_sva #(
         shadow_record[push_tail_cell]  <= push_tail_record;
         shadow_written[push_tail_cell] <= 1'b1;
       end
-      read_check <= record_read;
-      read_written <= shadow_written[record_read_addr];
-      read_expected <= shadow_record[record_read_addr];
+      // reads: the walk's as reader 64, the head advances by queue
+      for (int reader = 0; reader <= QUEUES; reader++) begin
+        logic [CELL_W-1:0] address;
+        address = (reader == QUEUES) ? walk_read_addr : detach_read_addr[reader*CELL_W+:CELL_W];
+        read_check[reader] <= (reader == QUEUES) ? walk_read : detach_read[reader];
+        read_written[reader] <= shadow_written[address];
+        read_expected[reader] <= shadow_record[address];
+      end
 
       for (int queue = 0; queue < QUEUES; queue++) begin
         if (touched[queue]) rebuild(queue);
@@ -369,8 +376,8 @@ module sbm_link_mem_sva #(
 
       // counts
       if (splice && unlink && splice_queue == unlink_queue) meet_splice_unlink++;
-      if (splice && detach_apply && splice_queue == detach_queue) meet_splice_detach++;
-      if (splice && detach_apply && unlink) meet_all++;
+      if (splice && detach_apply[splice_queue]) meet_splice_detach++;
+      if (splice && (|detach_apply) && unlink) meet_all++;
     end
   end
 
@@ -509,11 +516,12 @@ module sbm_link_mem_sva #(
   assert property (unlink |-> !pending[unlink_queue] && !granted[unlink_queue]);
 
   a_unlink_apart :
-  assert property (unlink && detach_apply |-> detach_queue != unlink_queue);
+  assert property (unlink |-> !detach_apply[unlink_queue]);
 
   // record reads return what was written
-  a_record_read :
-  assert property (read_check |-> read_written && record_read_data == read_expected);
+  a_walk_read :
+  assert property (read_check[QUEUES] |-> read_written[QUEUES] &&
+      walk_read_data == read_expected[QUEUES]);
 
   // settled queues: head and tail name the oldest and newest listed packets,
   // and every record links its neighbours
@@ -528,6 +536,10 @@ module sbm_link_mem_sva #(
 
     a_queue_links :
     assert property (!links_bad[queue]);
+
+    a_detach_read :
+    assert property (read_check[queue] |-> read_written[queue] &&
+        detach_read_data[queue*REC_W+:REC_W] == read_expected[queue]);
   end
 
   // the testbench must have reached the meetings
@@ -587,7 +599,6 @@ bind sbm_link_mem sbm_link_mem_sva #(
     .tail_records         (u_queues.tail_record_reg),
     .splice_seq           (u_queues.splice_seq_reg),
     .detach_apply         (u_queues.detach_apply),
-    .detach_queue         (u_queues.detach_queue),
     .unlink               (u_queues.unlink),
     .unlink_queue         (u_queues.unlink_queue),
     .record_push          (u_queues.push),
@@ -597,7 +608,10 @@ bind sbm_link_mem sbm_link_mem_sva #(
     .push_succ_record     (u_queues.succ_record),
     .push_tail_cell       (u_queues.before_tail),
     .push_tail_record     (u_queues.old_tail_record),
-    .record_read          (u_queues.record_read),
-    .record_read_addr     (u_queues.u_record_ram.addr),
-    .record_read_data     (u_queues.ram_read_data)
+    .walk_read            (u_queues.walk_read_grant),
+    .walk_read_addr       (u_queues.walk_read_addr),
+    .walk_read_data       (u_queues.record_read_data),
+    .detach_read          (u_queues.detach_grant),
+    .detach_read_addr     (u_queues.detach_addr),
+    .detach_read_data     (u_queues.detach_head_record)
 );
