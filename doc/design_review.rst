@@ -29,8 +29,12 @@ First review
      - Head and tail packet records are held in per-queue registers and
        never read from the RAM. Queues are linked packet to packet through
        packet records, runs link only the runs of one packet, and runs do
-       not span packets in the present RTL.
-     - ``dr1``, ``r1_same_queue_reuse``, unit ``tb_link_mem``
+       not span packets in the present RTL. A one-packet queue is told by
+       the commit sequence numbers of its head and tail records, never by
+       cell addresses, so a started head's first cell reused as the new
+       tail of the same queue cannot empty it.
+     - ``dr1``, ``r1_same_queue_reuse``, ``head_reuse``,
+       ``head_reuse_latency1``, unit ``tb_link_mem`` (reused head cell)
    * - DR-2
      - A commit splices after a tail that an eviction is unlinking.
      - high
@@ -68,12 +72,13 @@ First review
      - high
      - Four walks on four queues. Not built yet: the present engine has one
        walk and serves the claims of all queues in decision order.
-     - Listed in the known issues.
+     - ``four_queue_claims`` (fails, listed in the known issues)
    * - DR-7
      - Two event lanes cannot report four evicted packets per cycle.
      - high
      - Four event lanes at the ports. The present engine uses lane 0.
-     - Listed in the known issues.
+     - ``four_queue_claims`` and the cover point ``evict_four_lanes``
+       (fails and is excluded, listed in the known issues)
    * - DR-8
      - Four dependent decisions with an 8-way maximum take about 40 ns.
      - high
@@ -130,9 +135,10 @@ Second reading
      - One hot queue served by one walk reading two runs per cycle cannot
        level 51,800 one-cell runs at 3.36 cells per cycle.
      - high
-     - Not built yet. The rule is in the design notes and the case is in the
-       test plan for the full-rate engine.
-     - Listed in the known issues.
+     - Not built yet. The push-out engine has one walk, which evicts 0.167
+       one-cell packets per cycle on the hot queue against 1.68.
+     - ``hot_queue_129``, ``hot_queue_64`` (both fail, listed in the known
+       issues)
    * - R-4
      - Claims in cells ignore the rest of the evicted packet, so seven
        arrivals each claim a cell of a different 72-cell packet where one
@@ -191,7 +197,8 @@ Review of the decision-path revision
      - Starts are granted from registers and applied before the arrivals of
        the same cycle. A start waits while the link memory's head is a named
        packet not yet evicted.
-     - ``start_claim_meeting``, unit ``tb_decision``, unit ``tb_admit``
+     - ``start_claim_meeting``, ``start_claim_consecutive``, unit
+       ``tb_decision``, unit ``tb_admit``
    * - DR-14
      - A deficit beyond the window above a long head packet, then a dequeue
        of that packet.

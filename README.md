@@ -127,8 +127,8 @@ No layout (`make pnr`) has been run.
 | Item | Reason |
 |---|---|
 | Timing at 400 MHz missed by 12.2 ns | The four decisions of a cycle are still a chain, now of narrow changes between arrivals. The carry-select loop of the architecture is not built (design review DR-8, DR-11). |
-| Ingress ready and throughput targets missed | The push-out engine runs one eviction walk at a time on lane 0, serves the claims of all queues in decision order, and the link memory has one port. Four eviction lanes, a banked link memory and the reclaimed-cell path of the address tree are not built (DR-6, DR-7, R-3). |
-| Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the single walk. The specification's `START_WINDOW` is therefore 2,048 cycles, the value of this implementation, not a derived bound (waits of about 1,000 cycles seen in `make test` runs). |
+| Ingress ready and throughput targets missed | The push-out engine runs one eviction walk at a time on lane 0 and serves the claims of all queues in decision order. Banking the link memory left ingress ready where it was (5.77 % against 5.78 %), so the walk is the limit. Four eviction lanes and the reclaimed-cell path of the address tree are not built (DR-6, DR-7, R-3). The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64` and `four_queue_claims` fail on this and are listed in `dv/tests/known_issues.tsv`. |
+| Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the single walk. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,572 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | No window refill | A packet that leaves a queue's window of 16 is never read back into it, so deficits deeper than the window are claimed in cells below it more often than needed. |
 | No eviction deadline | The specification gives none (`EVICT_WINDOW` is not yet stated), and the testbench checks only that every expected eviction appears by the end of a test. |
 | Beyond-window walk from the tail | A claim with only beyond-window cells walks down from the queue's tail past packets committed after it, one packet record a cycle. |
