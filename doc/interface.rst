@@ -204,7 +204,7 @@ cycles above, and an address delivery may wait until the free-cell manager
 holds the cell. Nothing about ``F`` depends on when cells reach the free list.
 
 After reset and the initialization sweep every queue is empty,
-``F = NUM_CELLS``, and there are no window entries and no claims.
+``F = NUM_CELLS``, and there are no tracked entries and no claims.
 
 State
 ~~~~~
@@ -220,9 +220,9 @@ The policy is defined on the following state.
   claimed. A packet with at least one such cell is an eligible packet, and
   the eligible packets of a queue are kept in commit order. ``elig(q)`` never
   exceeds ``len(q)``.
-* For each queue, its window ``W(q)`` (below) and ``O(q)``, the eligible cells
-  outside the window, which is ``elig(q)`` less the cells of the window's
-  packets.
+* For each queue, its tracked list ``T(q)`` and window ``W(q)`` (below), and
+  ``O(q)``, the eligible cells outside the window, which is ``elig(q)`` less
+  the cells of the window's packets.
 * For each queue, its outstanding beyond-window cells ``X(q)`` and, while
   ``X(q) > 0``, ``cells_below(q)`` (see Claimed region).
 * For each queue, ``commit_seq(q)``, the number of packets committed to ``q``
@@ -238,12 +238,33 @@ The policy is defined on the following state.
 Windows
 ~~~~~~~
 
-The window of a queue holds its newest eligible unclaimed packets, at most
-``WINDOW_PACKETS`` = 16, each as its first cell and its cell count. A commit
-pushes its packet on top. When the window then holds 17 entries, the oldest
-entry leaves it. That packet stays eligible but is outside the window, and
-the window is never refilled from below. A claim pops entries from the top. A
-start of a packet that is in the window removes its entry from the bottom.
+Each queue keeps a tracked list ``T(q)`` of its newest eligible unclaimed
+packets, at most ``TRACK`` = 32, each as its first cell and its cell count.
+The list is in commit order with the newest packet on top. The window
+``W(q)`` is the top ``min(WINDOW_PACKETS, |T(q)|)`` entries of ``T(q)`` in
+every state, with ``WINDOW_PACKETS`` = 16. Tracked entries below the window
+count in ``O(q)``.
+
+A commit pushes its packet on top of ``T(q)``. When ``T(q)`` then holds 33
+entries, its bottom entry leaves the list for good. That packet stays eligible
+but is outside the window and never returns to it.
+
+A claim pops entries from the top of the window in step 8a, and they leave
+``T(q)``. A popped entry is not replaced within the decision cycle, so later
+arrivals of the same cycle see the window shrunk by the pops. In ``S(X)``,
+after the starts, decisions and entering events of cycle ``X``, the window is
+again the top entries of ``T(q)``. Entries from below it therefore move in
+(the refill), and the decisions of cycle ``X + 1`` see them. A claim that names a
+packet which entered the window by the refill is a *refilled claim*, and the
+testbench counts the packets so named.
+
+When step 8b takes beyond-window cells from a queue whose ``X(q)`` was 0,
+every entry left in ``T(q)`` leaves it in the same decision, because these
+packets lie in or under the new claimed region. Packets that leave the window
+afterwards lie above the region and are tracked as above.
+
+A start of a packet that is in ``T(q)`` removes its entry, which is then the
+bottom entry of the list.
 
 Decision
 ~~~~~~~~
@@ -411,7 +432,7 @@ once it is the oldest eligible packet its queue starts nothing until the
 region ends.
 A start removes the packet. ``len(q)``, ``elig(q)`` and ``plen`` fall by
 ``c``, ``cells_below(q)`` falls by ``c`` while a region exists, and the
-packet's window entry, if it has one, leaves the window. Nothing else
+packet's tracked entry, if it has one, leaves ``T(q)``. Nothing else
 changes.
 
 The testbench reads a cell's data in the ``READ_LATENCY`` cycles after the

@@ -13,6 +13,7 @@
 #define CELL_BYTES SBM_CELL_BYTES
 #define MAX_LENGTH SBM_MAX_LEN
 #define WINDOW SBM_MODEL_WINDOW_PACKETS
+#define TRACK SBM_MODEL_WINDOW_TRACK
 #define OVERSHOOT 71
 #define PIPES 4
 
@@ -72,6 +73,8 @@ struct packet {
   int first_cell;
   int commit_cycle;
   int in_window;
+  int in_track;
+  int refilled;
   int claim_verdict;
   int covered;
   int delivered;
@@ -133,7 +136,8 @@ struct model {
   int last;
 
   struct sbm_decide_state state;
-  int window_packet[QUEUES][WINDOW];
+  int track[QUEUES][TRACK];
+  int track_count[QUEUES];
   int head[QUEUES];
   int tail[QUEUES];
   int pressed_cycle[QUEUES];
@@ -570,29 +574,54 @@ static void lag_apply(int cycle) {
   else memset(model->state.lag_resv, 0, sizeof model->state.lag_resv);
 }
 
-/* window of one queue */
+/* tracked list and window of one queue */
 
-static void window_push(int queue, int index) {
+/*
+  The window is the top of the tracked list in every state. Within a decision
+  cycle pops shrink it without a refill, and window_load restores it at the
+  end of the cycle, when entries from below may move in.
+*/
+static int window_load(int queue, int refill) {
   struct sbm_decide_queue *state = &model->state.queue[queue];
-  if (state->window_count == WINDOW) {
-    model->packets[model->window_packet[queue][0]].in_window = 0;
-    memmove(&state->window[0], &state->window[1], sizeof state->window[0] * (WINDOW - 1));
-    memmove(&model->window_packet[queue][0], &model->window_packet[queue][1], sizeof(int) * (WINDOW - 1));
-    state->window_count--;
+  int count = model->track_count[queue];
+  int bottom = count > WINDOW ? count - WINDOW : 0;
+  int entered = 0;
+  int k;
+  for (k = 0; k < bottom; k++) model->packets[model->track[queue][k]].in_window = 0;
+  for (k = bottom; k < count; k++) {
+    struct packet *packet = &model->packets[model->track[queue][k]];
+    if (!packet->in_window) {
+      entered++;
+      if (refill) packet->refilled = 1;
+      packet->in_window = 1;
+    }
+    state->window[k - bottom].first_cell = packet->first_cell;
+    state->window[k - bottom].cells = packet->cells;
   }
-  state->window[state->window_count].first_cell = model->packets[index].first_cell;
-  state->window[state->window_count].cells = model->packets[index].cells;
-  model->window_packet[queue][state->window_count] = index;
-  state->window_count++;
+  state->window_count = count - bottom;
+  return entered;
+}
+
+/* a commit goes on top, and the 33rd entry leaves for good */
+static void track_push(int queue, int index) {
+  int *track = model->track[queue];
+  if (model->track_count[queue] == TRACK) {
+    model->packets[track[0]].in_track = 0;
+    model->packets[track[0]].in_window = 0;
+    memmove(&track[0], &track[1], sizeof(int) * (TRACK - 1));
+    model->track_count[queue]--;
+  }
+  track[model->track_count[queue]++] = index;
+  model->packets[index].in_track = 1;
   model->packets[index].in_window = 1;
 }
 
-static int window_remove_bottom(int queue, int index) {
-  struct sbm_decide_queue *state = &model->state.queue[queue];
-  if (state->window_count == 0 || model->window_packet[queue][0] != index) return 1;
-  memmove(&state->window[0], &state->window[1], sizeof state->window[0] * (WINDOW - 1));
-  memmove(&model->window_packet[queue][0], &model->window_packet[queue][1], sizeof(int) * (WINDOW - 1));
-  state->window_count--;
+static int track_remove_bottom(int queue, int index) {
+  int *track = model->track[queue];
+  if (model->track_count[queue] == 0 || track[0] != index) return 1;
+  memmove(&track[0], &track[1], sizeof(int) * (TRACK - 1));
+  model->track_count[queue]--;
+  model->packets[index].in_track = 0;
   model->packets[index].in_window = 0;
   return 0;
 }
@@ -646,8 +675,10 @@ static void start_apply(int cycle, int port, const struct port_state *state) {
     counts->len -= packet->cells;
     counts->elig -= packet->cells;
     if (counts->beyond > 0) counts->cells_below -= packet->cells;
-    if (packet->in_window && window_remove_bottom(queue, expected))
-      fail(cycle, "model: started packet %d is in the window but not at its bottom", packet->id);
+    if (packet->in_track && track_remove_bottom(queue, expected))
+      fail(cycle, "model: started packet %d is tracked but not the bottom entry", packet->id);
+    if (window_load(queue, 0))
+      fail(cycle, "model: queue %d window grew at a start", queue);
     list_remove(expected);
     packet->state = STARTED;
     model->counts[SBM_COUNT_STARTS]++;
@@ -764,15 +795,35 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
       const struct sbm_decide_claim *taken = &result.claim[c];
       int queue = port * CLASSES + c;
       int k;
+      int *track = model->track[queue];
       if (taken->taken == 0) continue;
-      for (k = window_before[c] - taken->named; k < window_before[c]; k++) {
-        struct packet *named = &model->packets[model->window_packet[queue][k]];
+      if (model->track_count[queue] < window_before[c] ||
+          model->state.queue[queue].window_count != window_before[c] - taken->named) {
+        fail(cycle, "model: queue %d holds %d tracked entries for a window of %d", queue,
+             model->track_count[queue], window_before[c]);
+        continue;
+      }
+
+      /* popped entries leave the tracked list, no refill within the cycle */
+      for (k = 0; k < taken->named; k++) {
+        struct packet *named = &model->packets[track[--model->track_count[queue]]];
         named->state = NAMED;
         named->in_window = 0;
+        named->in_track = 0;
         named->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
         named->covered = named->cells;
+        if (named->refilled) model->counts[SBM_COUNT_REFILLED_CLAIMS]++;
       }
-      if (taken->beyond > 0) beyond_mark(cycle, queue, taken->beyond);
+
+      /* entries below the window lie in or under the new region */
+      if (taken->beyond > 0) {
+        while (model->track_count[queue] > 0) {
+          struct packet *below = &model->packets[track[--model->track_count[queue]]];
+          below->in_track = 0;
+          below->in_window = 0;
+        }
+        beyond_mark(cycle, queue, taken->beyond);
+      }
     }
   }
 
@@ -826,6 +877,7 @@ static void arrivals_decide(int cycle) {
     }
     decide_packet(cycle, index, &surplus);
   }
+  if (taken == 0) return;
   memmove(model->arrivals, model->arrivals + taken, sizeof(int) * (size_t)(model->arrival_count - taken));
   model->arrival_count -= taken;
 }
@@ -854,7 +906,7 @@ static void commit_apply(int cycle, int index) {
   model->tail[packet->queue] = index;
   queue->elig += packet->cells;
   queue->commit_seq = (queue->commit_seq + 1) & SEQ_MASK;
-  window_push(packet->queue, index);
+  track_push(packet->queue, index);
   model->counts[SBM_COUNT_COMMITS]++;
 }
 
@@ -926,6 +978,7 @@ static void cycle_process(int cycle) {
   }
   arrivals_decide(cycle);
   events_apply(cycle);
+  for (p = 0; p < QUEUES; p++) window_load(p, 1);
   snapshot_take(cycle);
   model->last = cycle;
 
@@ -1005,6 +1058,7 @@ void sbm_model_reset(void) {
   for (k = 0; k < QUEUES; k++) {
     model->head[k] = NONE;
     model->tail[k] = NONE;
+    model->track_count[k] = 0;
     model->pressed_cycle[k] = -1000;
     model->started_cycle[k] = -1000;
   }
@@ -1326,6 +1380,11 @@ int sbm_model_queue_beyond(int queue) {
 int sbm_model_queue_window(int queue) {
   if (!model || queue < 0 || queue >= QUEUES) return 0;
   return model->state.queue[queue].window_count;
+}
+
+int sbm_model_queue_tracked(int queue) {
+  if (!model || queue < 0 || queue >= QUEUES) return 0;
+  return model->track_count[queue];
 }
 
 int sbm_model_port_len(int port) {

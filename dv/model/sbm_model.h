@@ -9,6 +9,7 @@ extern "C" {
 #define SBM_MODEL_CLASSES 8
 #define SBM_MODEL_QUEUES 64
 #define SBM_MODEL_WINDOW_PACKETS 16
+#define SBM_MODEL_WINDOW_TRACK 32
 
 /* configuration, and reset (rst_n sampled low), which forgets every packet,
    claim, setting and statistic */
@@ -70,12 +71,16 @@ int sbm_model_count(int which);
 #define SBM_COUNT_COMMITS 17
 #define SBM_COUNT_ADMITTED_CELLS 18
 #define SBM_COUNT_DROP_DEVIATIONS 19
+/* named packets that entered their window by the refill */
+#define SBM_COUNT_REFILLED_CLAIMS 20
 
 /* exact state S(X) after the last processed decision cycle */
 int sbm_model_queue_len(int queue);
 int sbm_model_queue_elig(int queue);
 int sbm_model_queue_beyond(int queue);
 int sbm_model_queue_window(int queue);
+/* tracked list T(q), the window being its top entries */
+int sbm_model_queue_tracked(int queue);
 int sbm_model_port_len(int port);
 int sbm_model_free(void);
 /* last decision cycle processed, -1 before the first */

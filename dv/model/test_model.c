@@ -456,7 +456,7 @@ static void test_region_limit(void) {
   int ports[20];
   int classes[20];
   int cells[20];
-  int ids[20];
+  int ids[21];
   int count = 0;
   int a;
   int b;
@@ -711,6 +711,188 @@ static void test_reset(void) {
   expect_value(finish(), 0, "reset: claims forgotten, first arrival admitted");
 }
 
+/* window refill from the tracked list */
+
+static void evict_list(const int *ids, int count) {
+  int k;
+  for (k = 0; k < count; k++) {
+    evict(k % 4, ids[k]);
+    if (k % 4 == 3) tick_to(now + 1);
+  }
+  tick_to(now + 1);
+}
+
+/* one arrival of port 3 class 7 and its verdict */
+static int claim(int cells, int code, int victim_port, int victim_class) {
+  int id = descriptor(0, 3, 7, cells);
+  tick_to(now + 4);
+  verdict(0, id, code, victim_port, victim_class);
+  tick_to(now + 1);
+  return id;
+}
+
+/* queue 8 of one-cell packets, then port 1 class 1 and port 2 fill 256 cells */
+static int load_track(int count, int first_cells, int *ids) {
+  int ports[48];
+  int classes[48];
+  int cells[48];
+  int used = 0;
+  int k;
+  for (k = 0; k < count; k++) ports[k] = 1, classes[k] = 0, cells[k] = k ? 1 : first_cells;
+  used = count - 1 + first_cells;
+  for (k = count; k < count + 3; k++) ports[k] = 1, classes[k] = 1, cells[k] = 72;
+  used += 216;
+  ports[k] = 2, classes[k] = 0, cells[k] = 256 - used;
+  load(count + 4, ports, classes, cells, ids);
+  return count + 4;
+}
+
+/* the 33rd commit drops the oldest entry for good, pops are refilled in the next state */
+static void test_track_refill(int variant) {
+  int ids[48];
+  int named[40];
+  int k;
+  begin(256, 1);
+  load_track(33, 2, ids);
+  expect_value(sbm_model_free(), 0, "track: buffer full");
+  expect_value(sbm_model_queue_tracked(8), 32, "track: 33 commits leave 32 tracked");
+  expect_value(sbm_model_queue_window(8), 16, "track: window full");
+
+  claim(16, ADMIT_PUSHOUT, 1, 0);
+  expect_value(sbm_model_queue_tracked(8), 16, "track: popped entries leave the list");
+  expect_value(sbm_model_queue_window(8), 16, "track: window refilled in the next state");
+  expect_value(sbm_model_count(SBM_COUNT_REFILLED_CLAIMS), 0, "track: no refilled claim yet");
+
+  claim(16, ADMIT_PUSHOUT, 1, 0);
+  expect_value(sbm_model_count(SBM_COUNT_REFILLED_CLAIMS), 16, "track: refilled entries named");
+  expect_value(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS), 0, "track: refill keeps the claim in the window");
+  expect_value(sbm_model_queue_window(8), 0, "track: window empty after the tracked list");
+
+  /* the dropped 2-cell packet is claimed beyond the window, its surplus waits for its report */
+  claim(1, ADMIT_PUSHOUT, 1, variant == 1 ? 1 : 0);
+  expect_value(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS), 1, "track: the 33rd packet lies beyond");
+  claim(1, variant == 2 ? ADMIT : ADMIT_PUSHOUT, variant == 2 ? 0 : 1, variant == 2 ? 0 : 1);
+
+  for (k = 0; k < 33; k++) named[k] = ids[k];
+  named[33] = ids[35];
+  evict_list(named, 34);
+  if (variant) {
+    expect(finish() != 0, variant == 1 ? "track: a block that never refills is rejected"
+                                       : "track: a block that tracks 33 entries is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "track: fall-off at 33 and refill from the tracked list");
+  expect_value(sbm_model_queue_len(8), 0, "track: queue 8 empty");
+}
+
+/* pops of one cycle are not refilled for later arrivals of the same cycle */
+static void test_track_same_cycle(int variant) {
+  int ids[48];
+  int named[24];
+  int a;
+  int b;
+  int k;
+  begin(256, 1);
+  load_track(20, 1, ids);
+  expect_value(sbm_model_queue_tracked(8), 20, "same cycle: 20 tracked");
+
+  a = descriptor(0, 3, 7, 16);
+  b = descriptor(1, 3, 7, 2);
+  tick_to(now + 4);
+  verdict(0, a, ADMIT_PUSHOUT, 1, 0);
+  verdict(1, b, ADMIT_PUSHOUT, 1, 0);
+  tick_to(now + 1);
+  expect_value(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS), 1, "same cycle: second arrival beyond the window");
+  expect_value(sbm_model_queue_beyond(8), 2, "same cycle: X(q)");
+  expect_value(sbm_model_queue_tracked(8), 0, "same cycle: tracked entries dropped by the beyond claim");
+
+  /* the region limits class 0 to its empty window */
+  claim(1, ADMIT_PUSHOUT, 1, variant ? 0 : 1);
+  for (k = 0; k < 18; k++) named[k] = ids[2 + k];
+  named[18] = ids[22];
+  evict_list(named, 19);
+  if (variant) {
+    expect(finish() != 0, "same cycle: a refill within the cycle is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "same cycle: refill at the end of the cycle only");
+}
+
+/* a beyond claim drops the tracked entries below the window for good */
+static void test_track_beyond(int variant) {
+  int ids[48];
+  int named[24];
+  int k;
+  begin(256, 1);
+  load_track(24, 1, ids);
+  expect_value(sbm_model_queue_tracked(8), 24, "track beyond: 24 tracked");
+
+  /* 16 named and 4 beyond, four packets stay under the region */
+  claim(20, ADMIT_PUSHOUT, 1, 0);
+  expect_value(sbm_model_queue_beyond(8), 4, "track beyond: X(q)");
+  expect_value(sbm_model_queue_tracked(8), 0, "track beyond: tracked entries dropped");
+  expect_value(sbm_model_queue_window(8), 0, "track beyond: window not refilled");
+  claim(1, ADMIT_PUSHOUT, 1, 1);
+  for (k = 0; k < 20; k++) named[k] = ids[4 + k];
+  named[20] = ids[26];
+  evict_list(named, 21);
+  tick_to(now + 2);
+  expect_value(sbm_model_queue_beyond(8), 0, "track beyond: region ended");
+  expect_value(sbm_model_queue_elig(8), 4, "track beyond: four packets eligible");
+  expect_value(sbm_model_queue_window(8), 0, "track beyond: they never return to the window");
+
+  /* 71 free cells, so 72 cells claim one beyond, and the next arrival finds the region */
+  claim(72, ADMIT_PUSHOUT, 1, 0);
+  expect_value(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS), 2, "track beyond: second beyond decision");
+  claim(1, ADMIT_PUSHOUT, 1, variant ? 0 : 1);
+  named[0] = ids[3];
+  named[1] = ids[25];
+  evict_list(named, 2);
+  if (variant) {
+    expect(finish() != 0, "track beyond: a block that refills from under the region is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "track beyond: entries below the window dropped by the beyond claim");
+}
+
+/* a start of the bottom tracked entry removes it, the window stays */
+static void test_track_start(int variant) {
+  int ids[48];
+  begin(256, 1);
+  load_track(17, 1, ids);
+  expect_value(sbm_model_queue_tracked(8), 17, "track start: 17 tracked");
+  dequeue(1, 0, 4, variant ? ids[1] : ids[0]);
+  tick_to(now + 2);
+  expect_value(sbm_model_queue_tracked(8), 16, "track start: bottom entry removed");
+  expect_value(sbm_model_queue_window(8), 16, "track start: window unchanged");
+  claim(16, ADMIT_PUSHOUT, 1, 0);
+  expect_value(sbm_model_queue_tracked(8), 0, "track start: list empty after the claim");
+  expect_value(sbm_model_count(SBM_COUNT_REFILLED_CLAIMS), 0, "track start: nothing refilled");
+  evict_list(&ids[1], 16);
+  if (variant) {
+    expect(finish() != 0, "track start: a start of a window packet is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "track start: the bottom tracked entry starts");
+}
+
+/* reset empties the tracked list */
+static void test_track_reset(void) {
+  static const int ports[3] = {1, 1, 1};
+  static const int classes[3] = {0, 0, 0};
+  static const int cells[3] = {1, 1, 1};
+  int ids[48];
+  begin(256, 1);
+  load_track(24, 1, ids);
+  sbm_model_reset();
+  tick_to(now + 3);
+  expect_value(sbm_model_queue_tracked(8), 0, "track reset: list empty");
+  expect_value(sbm_model_queue_window(8), 0, "track reset: window empty");
+  load(3, ports, classes, cells, NULL);
+  expect_value(sbm_model_queue_tracked(8), 3, "track reset: new commits only");
+  expect_value(finish(), 0, "track reset: no error");
+}
+
 /* random traffic from a block written from the specification */
 
 enum {
@@ -725,6 +907,9 @@ enum {
   EXTRA_EVICTION,
   WINDOW_SMALL,
   RESV_EARLY,
+  NO_REFILL,
+  REFILL_IN_CYCLE,
+  BEYOND_KEEPS_TRACK,
   MUTANTS
 };
 
@@ -750,6 +935,8 @@ struct sim_packet {
   int walked;
   int covered;
   int in_window;
+  int in_track;
+  int refilled;
 };
 
 struct sim_claim {
@@ -777,7 +964,8 @@ static struct {
   int errors;
   int cycle;
   struct sbm_decide_state state;
-  int window_id[64][16];
+  int track_id[64][32];
+  int track_count[64];
   int list[64][4096];
   int list_count[64];
   int commits[64];
@@ -812,6 +1000,7 @@ static struct {
   int beyond;
   int starts;
   int blocked;
+  int refilled;
   int mutated;
 } sim;
 
@@ -846,24 +1035,41 @@ static void list_drop(int queue, int id) {
     }
 }
 
+/* the window is the top of the tracked list, loaded at the end of a cycle */
+static void sim_load(int q, int refill) {
+  struct sbm_decide_queue *queue = &sim.state.queue[q];
+  int capacity = sim.mutant == WINDOW_SMALL && sim.mutated ? 15 : 16;
+  int count = sim.track_count[q];
+  int bottom = count > capacity ? count - capacity : 0;
+  int k;
+  for (k = 0; k < bottom; k++) packets[sim.track_id[q][k]].in_window = 0;
+  for (k = bottom; k < count; k++) {
+    struct sim_packet *packet = &packets[sim.track_id[q][k]];
+    if (!packet->in_window && refill) packet->refilled = 1;
+    packet->in_window = 1;
+    queue->window[k - bottom].first_cell = packet->first_cell;
+    queue->window[k - bottom].cells = packet->cells;
+  }
+  queue->window_count = count - bottom;
+}
+
 static void sim_commit(int id) {
   struct sbm_decide_queue *queue = &sim.state.queue[packets[id].queue];
   int q = packets[id].queue;
-  int capacity = sim.mutant == WINDOW_SMALL && sim.mutated ? 15 : 16;
+  int capacity = sim.mutant == NO_REFILL && sim.mutated ? 16 : 32;
   packets[id].state = P_QUEUED;
   packets[id].seq = sim.commits[q]++;
   sim.list[q][sim.list_count[q]++] = id;
   queue->elig += packets[id].cells;
   queue->commit_seq = sim.commits[q] & 0xffff;
-  if (queue->window_count >= capacity) {
-    packets[sim.window_id[q][0]].in_window = 0;
-    memmove(&queue->window[0], &queue->window[1], sizeof queue->window[0] * 15);
-    memmove(&sim.window_id[q][0], &sim.window_id[q][1], sizeof(int) * 15);
-    queue->window_count--;
+  if (sim.track_count[q] >= capacity) {
+    packets[sim.track_id[q][0]].in_track = 0;
+    packets[sim.track_id[q][0]].in_window = 0;
+    memmove(&sim.track_id[q][0], &sim.track_id[q][1], sizeof(int) * 31);
+    sim.track_count[q]--;
   }
-  queue->window[queue->window_count].first_cell = packets[id].first_cell;
-  queue->window[queue->window_count].cells = packets[id].cells;
-  sim.window_id[q][queue->window_count++] = id;
+  sim.track_id[q][sim.track_count[q]++] = id;
+  packets[id].in_track = 1;
   packets[id].in_window = 1;
 }
 
@@ -934,11 +1140,16 @@ static void sim_starts(int cycle) {
     counts->len -= packets[head].cells;
     counts->elig -= packets[head].cells;
     if (counts->beyond > 0) counts->cells_below -= packets[head].cells;
-    if (packets[head].in_window) {
-      memmove(&counts->window[0], &counts->window[1], sizeof counts->window[0] * 15);
-      memmove(&sim.window_id[queue][0], &sim.window_id[queue][1], sizeof(int) * 15);
-      counts->window_count--;
+    if (packets[head].in_track) {
+      if (sim.track_id[queue][0] != head) {
+        printf("sim: started packet %d is not the bottom tracked entry\n", head);
+        sim.errors++;
+      }
+      memmove(&sim.track_id[queue][0], &sim.track_id[queue][1], sizeof(int) * 31);
+      sim.track_count[queue]--;
+      packets[head].in_track = 0;
       packets[head].in_window = 0;
+      sim_load(queue, 0);
     }
     packets[head].state = P_GONE;
     list_drop(queue, head);
@@ -988,18 +1199,32 @@ static void sim_decide(int cycle) {
       claim->count = result.claim[c].named;
       claim->beyond = result.claim[c].beyond;
       claim->next = 0;
+      if (sim.track_count[queue] < before[queue]) {
+        printf("sim: queue %d tracks %d entries for a window of %d\n", queue, sim.track_count[queue], before[queue]);
+        sim.errors++;
+      }
       for (k = 0; k < claim->count; k++) {
-        int named = sim.window_id[queue][before[queue] - 1 - k];
+        int named = sim.track_id[queue][--sim.track_count[queue]];
         claim->named[k] = named;
         packets[named].state = P_NAMED;
         packets[named].in_window = 0;
+        packets[named].in_track = 0;
+        sim.refilled += packets[named].refilled;
       }
+      if (claim->beyond > 0 && !(sim.mutant == BEYOND_KEEPS_TRACK && sim.mutated))
+        while (sim.track_count[queue] > 0) {
+          int below = sim.track_id[queue][--sim.track_count[queue]];
+          packets[below].in_track = 0;
+          packets[below].in_window = 0;
+        }
       if (sim.claim_tail[queue]) claims[sim.claim_tail[queue]].next = sim.claims;
       else sim.claim_head[queue] = sim.claims;
       sim.claim_tail[queue] = sim.claims;
     }
     /* the packet also carries its verdict */
     packets[id].victim = result.victim_port * 8 + result.victim_class;
+    if (sim.mutant == REFILL_IN_CYCLE && sim.mutated)
+      for (q = 0; q < 64; q++) sim_load(q, 1);
   }
 }
 
@@ -1279,6 +1504,7 @@ static int sim_run(int num_cells, int pushout, int hot, int mutant, unsigned see
 
     /* what enters S(cycle) */
     sim_later(cycle);
+    for (k = 0; k < 64; k++) sim_load(k, 1);
     for (k = 0; k < 64; k++) sim.lag_len[cycle & 15][k] = sim.state.queue[k].len;
     sim.free_history[cycle & 63] = sim.state.free_cells;
     memcpy(sim.lag_resv[cycle & 15], sim.state.resv, sizeof sim.state.resv);
@@ -1322,6 +1548,8 @@ static void test_random_traffic(void) {
       expect(sbm_model_count(SBM_COUNT_PUSHOUT_VERDICTS) > 100, "random traffic pushes out");
       if (cells > 256) expect(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS) > 0, "random traffic goes beyond the window");
       expect_value(sbm_model_count(SBM_COUNT_EVICTIONS), sim.evictions, "every eviction matched");
+      expect_value(sbm_model_count(SBM_COUNT_REFILLED_CLAIMS), sim.refilled, "refilled claims counted");
+      printf("  refilled claims: %d\n", sbm_model_count(SBM_COUNT_REFILLED_CLAIMS));
     } else {
       expect(sbm_model_count(SBM_COUNT_VERDICTS) > 1000, "random DT traffic decided");
     }
@@ -1341,15 +1569,20 @@ static void test_random_mutants(void) {
                                        "named eviction missing",
                                        "extra eviction below the region",
                                        "window of 15",
-                                       "RESV from w + 1"};
+                                       "RESV from w + 1",
+                                       "window never refilled",
+                                       "window refilled within the cycle",
+                                       "beyond claim keeps tracked entries"};
   int mutant;
   for (mutant = VERDICT_LATE; mutant < MUTANTS; mutant++) {
     char name[96];
+    int cells = mutant == RESV_EARLY || mutant == START_IGNORES_REGION ? 256 : 1024;
+    int hot = mutant >= SURPLUS_EARLY && mutant != RESV_EARLY ? 4 : 0;
+    /* two arrivals must empty one window within a cycle, which needs a single hot queue */
+    if (mutant == REFILL_IN_CYCLE) cells = 4096;
+    if (mutant == START_IGNORES_REGION || mutant == REFILL_IN_CYCLE) hot = 1;
     snprintf(name, sizeof name, "mutant caught: %s", names[mutant]);
-    expect(sim_run(mutant == RESV_EARLY || mutant == START_IGNORES_REGION ? 256 : 1024, 1,
-                   mutant == START_IGNORES_REGION ? 1 : (mutant >= SURPLUS_EARLY && mutant != RESV_EARLY) * 4, mutant, 99u,
-                   30000) > 0,
-           name);
+    expect(sim_run(cells, 1, hot, mutant, 99u, 30000) > 0, name);
   }
 }
 
@@ -1376,6 +1609,16 @@ int main(void) {
   test_start_checks();
   test_dt();
   test_reset();
+  test_track_refill(0);
+  test_track_refill(1);
+  test_track_refill(2);
+  test_track_same_cycle(0);
+  test_track_same_cycle(1);
+  test_track_beyond(0);
+  test_track_beyond(1);
+  test_track_start(0);
+  test_track_start(1);
+  test_track_reset();
   test_random_traffic();
   test_random_mutants();
   printf("%d passed, %d failed\n", passed, failed);
