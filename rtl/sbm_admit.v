@@ -172,9 +172,8 @@ module sbm_admit #(
       length = desc_length_reg[lane*LEN_W+:LEN_W];
       queue = {desc_port_reg[lane*PORT_W+:PORT_W], desc_class_reg[lane*CLASS_W+:CLASS_W]};
       pre_malformed[lane] = (length == {LEN_W{1'b0}}) || (length > MAX_LEN);
-      pre_cells[lane*CELLS_W+:CELLS_W] = pre_malformed[lane] ? {CELLS_W{1'b0}} :
-          length[`SBM_CELL_SHIFT+:CELLS_W]
-          + {{(CELLS_W - 1) {1'b0}}, (length[`SBM_CELL_SHIFT-1:0] != 0)};
+      pre_cells[lane*CELLS_W+:CELLS_W] = `SBM_LENGTH_CELLS(length);
+      if (pre_malformed[lane]) pre_cells[lane*CELLS_W+:CELLS_W] = {CELLS_W{1'b0}};
       pre_hold[lane*NW+:NW] = occ_resv_total - occ_resv_own[queue*NW+:NW];
     end
   end

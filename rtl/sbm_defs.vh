@@ -21,6 +21,10 @@
 `define SBM_MAX_CELLS      72
 `define SBM_PKT_CELLS_W    7
 
+// cells of a byte length held in a variable of SBM_LEN_W bits
+`define SBM_LENGTH_CELLS(length) \
+  (length[`SBM_LEN_W-1:`SBM_CELL_SHIFT] + {{(`SBM_PKT_CELLS_W - 1){1'b0}}, |length[`SBM_CELL_SHIFT-1:0]})
+
 // largest overshoot of a whole-packet eviction past its claim
 `define SBM_EVICT_OVERSHOOT 71
 
@@ -100,6 +104,9 @@
 `define SBM_WINDOW_PACKETS  16
 `define SBM_WINDOW_COUNT_W  5
 `define SBM_WINDOW_SUM_W    11
+`define SBM_WINDOW_TRACK    32
+`define SBM_TRACK_COUNT_W   6
+`define SBM_TRACK_SUM_W     12
 `define SBM_SEQ_W           16
 `define SBM_RESV_W          17
 

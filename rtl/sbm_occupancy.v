@@ -78,7 +78,18 @@ module sbm_occupancy #(
   localparam LANES = 4;
   localparam ENTRY_W = CW + CELLS_W;
   localparam WINDOW_W = ENTRIES * ENTRY_W;
-  localparam [COUNT_W-1:0] FULL_COUNT = ENTRIES;
+  localparam TRACK = `SBM_WINDOW_TRACK;
+  localparam TRACK_COUNT_W = `SBM_TRACK_COUNT_W;
+  localparam TRACK_INDEX_W = TRACK_COUNT_W - 1;
+  localparam SHIFT_W = COUNT_W;
+  localparam [SHIFT_W-1:0] LANE_SHIFT = LANES;
+  localparam MOVED_ENTRIES = TRACK + LANES;
+  localparam TRACK_SUM_W = `SBM_TRACK_SUM_W;
+  localparam SUM_W = `SBM_WINDOW_SUM_W;
+  localparam TRACK_W = TRACK * ENTRY_W;
+  localparam TOTALS_W = TRACK * SUM_W;
+  localparam [TRACK_COUNT_W-1:0] FULL_TRACK = TRACK;
+  localparam [TRACK_COUNT_W-1:0] FULL_WINDOW = ENTRIES;
 
   // decision cycles with named packets tracked apart per queue
   localparam BATCHES = 4;
@@ -120,8 +131,7 @@ module sbm_occupancy #(
     for (lane = 0; lane < PIPES; lane = lane + 1) begin
       length = tr_append_length[lane*LEN_W+:LEN_W];
       commit_queue_reg[lane*QUEUE_W+:QUEUE_W] <= tr_append_queue[lane*QUEUE_W+:QUEUE_W];
-      commit_cells_reg[lane*CELLS_W+:CELLS_W] <= length[`SBM_CELL_SHIFT+:CELLS_W]
-          + {{(CELLS_W - 1) {1'b0}}, (length[`SBM_CELL_SHIFT-1:0] != 0)};
+      commit_cells_reg[lane*CELLS_W+:CELLS_W] <= `SBM_LENGTH_CELLS(length);
       commit_first_reg[lane*CW+:CW] <= in_packet_reg[lane] ? first_cell_reg[lane*CW+:CW] :
           tr_append_cell0[lane*CW+:CW];
     end
@@ -151,44 +161,25 @@ module sbm_occupancy #(
     report_surplus_reg <= po_report_surplus;
   end
 
-  // claimed regions, windows and commit counts
-  wire [         QUEUES-1:0] beyond_open;
-  wire [      QLEN_BITS-1:0] below_cells;
-  wire [QUEUES*WINDOW_W-1:0] window;
-  wire [ QUEUES*COUNT_W-1:0] window_count;
-  wire [   QUEUES*SEQ_W-1:0] commit_seq;
-  wire [         QUEUES-1:0] head_named;
+  // claimed regions, tracked lists, windows and commit counts
+  wire [              QUEUES-1:0] beyond_open;
+  wire [           QLEN_BITS-1:0] below_cells;
+  wire [     QUEUES*WINDOW_W-1:0] window;
+  wire [      QUEUES*COUNT_W-1:0] window_count;
+  wire [QUEUES*TRACK_COUNT_W-1:0] track_count;
+  wire [  QUEUES*TRACK_SUM_W-1:0] track_sum;
+  wire [        QUEUES*SEQ_W-1:0] commit_seq;
+  wire [              QUEUES-1:0] head_named;
 
-  // cells held by a window, summed as a tree
-  function [NW-1:0] window_total;
-    input [WINDOW_W-1:0] entries;
-    input [COUNT_W-1:0] count;
-    integer entry;
-    integer level;
-    reg [ENTRIES*NW-1:0] sum;
-    begin
-      for (entry = 0; entry < ENTRIES; entry = entry + 1) begin
-        sum[entry*NW+:NW] = (entry < count) ?
-            {{(NW - CELLS_W) {1'b0}}, entries[entry*ENTRY_W+CW+:CELLS_W]} : {NW{1'b0}};
-      end
-      for (level = 1; level < ENTRIES; level = level * 2) begin
-        for (entry = 0; entry < ENTRIES; entry = entry + 2 * level) begin
-          sum[entry*NW+:NW] = sum[entry*NW+:NW] + sum[(entry+level)*NW+:NW];
-        end
-      end
-      window_total = sum[NW-1:0];
-    end
-  endfunction
+  // the head is tracked when nothing eligible lies below the tracked list
+  reg  [              QUEUES-1:0] head_tracked;
 
-  // the head is in the window when nothing eligible lies outside it
-  reg [QUEUES-1:0] head_in_window;
-
-  always @* begin : window_heads
+  always @* begin : tracked_heads
     integer queue;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
-      head_in_window[queue] = (window_count[queue*COUNT_W+:COUNT_W] != {COUNT_W{1'b0}})
-          && (elig_reg[queue*NW+:NW] == window_total(window[queue*WINDOW_W+:WINDOW_W],
-                                                     window_count[queue*COUNT_W+:COUNT_W]));
+      head_tracked[queue] = (track_count[queue*TRACK_COUNT_W+:TRACK_COUNT_W] != {TRACK_COUNT_W{1'b0}})
+          && ({{TRACK_SUM_W{1'b0}}, elig_reg[queue*NW+:NW]} ==
+              {{NW{1'b0}}, track_sum[queue*TRACK_SUM_W+:TRACK_SUM_W]});
     end
   end
 
@@ -198,6 +189,7 @@ module sbm_occupancy #(
   reg [PORTS*QUEUE_W-1:0] start_queue;
   reg [PORTS*CELLS_W-1:0] start_cells;
   reg [        PORTS-1:0] start_window;
+  reg [        PORTS-1:0] start_tracked;
 
   always @* begin : start_grant
     integer port;
@@ -218,7 +210,9 @@ module sbm_occupancy #(
       start_queue[port*QUEUE_W+:QUEUE_W] = queue;
       start_cells[port*CELLS_W+:CELLS_W] = grant[port] ? head_cells[CELLS_W-1:0] : {CELLS_W{1'b0}};
 
-      start_window[port] = grant[port] && head_in_window[queue];
+      start_tracked[port] = grant[port] && head_tracked[queue];
+      start_window[port] = start_tracked[port]
+          && (track_count[queue*TRACK_COUNT_W+:TRACK_COUNT_W] <= FULL_WINDOW);
     end
   end
 
@@ -265,11 +259,15 @@ module sbm_occupancy #(
   generate
     if (PUSHOUT != 0) begin : g_windows
       for (queue_index = 0; queue_index < QUEUES; queue_index = queue_index + 1) begin : g_queue
-        reg [WINDOW_W-1:0] window_reg;
-        reg [ COUNT_W-1:0] count_reg;
+        reg [TRACK_W-1:0] track_reg;
+        reg [TOTALS_W-1:0] track_total_reg;
+        reg [TRACK_COUNT_W-1:0] track_count_reg;
+        reg [TRACK_SUM_W-1:0] track_sum_reg;
+        reg [SUM_W-1:0] floor_reg;
+        reg [COUNT_W-1:0] count_reg;
         reg [BEYOND_W-1:0] beyond_reg;
-        reg [      NW-1:0] below_reg;
-        reg [   SEQ_W-1:0] seq_reg;
+        reg [NW-1:0] below_reg;
+        reg [SEQ_W-1:0] seq_reg;
 
         localparam [QUEUE_W-1:0] QUEUE = queue_index;
         wire [PORT_W-1:0] port = QUEUE[QUEUE_W-1:CLASS_W];
@@ -277,42 +275,125 @@ module sbm_occupancy #(
         wire start_here = grant[port] && dq_start_class[port*CLASS_W+:CLASS_W] == class_index;
         wire [COUNT_W-1:0] pops = dec_window_pops[queue_index*COUNT_W+:COUNT_W];
 
-        reg [WINDOW_W-1:0] window_next;
+        reg [TRACK_W-1:0] track_next;
+        reg [TOTALS_W-1:0] track_total_next;
+        reg [TRACK_COUNT_W-1:0] track_count_next;
+        reg [TRACK_SUM_W-1:0] track_sum_next;
+        reg [SUM_W-1:0] floor_next;
         reg [COUNT_W-1:0] count_next;
         reg [BEYOND_W-1:0] beyond_next;
         reg [NW-1:0] below_next;
         reg [SEQ_W-1:0] seq_next;
         reg [NW-1:0] surplus;
+        reg [MOVED_ENTRIES*ENTRY_W-1:0] moved;
+        reg [MOVED_ENTRIES*SUM_W-1:0] moved_totals;
 
-        always @* begin : window_update
+        // entries moved past the bottom of a full list
+        wire unused_moved = ^{
+          moved[MOVED_ENTRIES*ENTRY_W-1:TRACK_W], moved_totals[MOVED_ENTRIES*SUM_W-1:(TRACK+1)*SUM_W]
+        };
+
+        // Totals count the cells of an entry and of every entry under it, so a
+        // stack sum is one subtract. Only differences within a window are used,
+        // which 11 bits hold.
+        always @* begin : track_update
           integer lane;
+          integer entry;
           reg [2:0] pushes;
-          reg [COUNT_W-1:0] kept;
-          reg [WINDOW_W-1:0] popped;
-          reg [BEYOND_W-1:0] covered;
+          reg [TRACK_COUNT_W-1:0] popped_entries;
+          reg [TRACK_COUNT_W-1:0] dropped;
+          reg [TRACK_COUNT_W-1:0] kept;
+          reg [TRACK_INDEX_W-1:0] bottom;
+          reg [SHIFT_W-1:0] shift;
+          reg [SUM_W-1:0] floor;
+          reg [SUM_W-1:0] running;
+          reg [SUM_W-1:0] popped;
+          reg [SUM_W-1:0] fallen;
+          reg [CELLS_W-1:0] cells;
+          reg [TRACK_SUM_W-1:0] kept_sum;
+          reg [TRACK_SUM_W-1:0] pushed;
+          reg [LANES*ENTRY_W-1:0] pushed_entries;
+          reg [LANES*SUM_W-1:0] pushed_totals;
 
-          // pops from the top, then commits pushed in pipe order
-          popped = window_reg >> (pops * ENTRY_W);
-          kept = count_reg - {{(COUNT_W - 1) {1'b0}}, start_here && start_window[port]} - pops;
-          window_next = popped;
+          // starts leave from the bottom, claims from the top
+          popped_entries = {{(TRACK_COUNT_W - COUNT_W) {1'b0}}, pops};
+          dropped = {{(TRACK_COUNT_W - 1) {1'b0}}, start_here && start_tracked[port]};
+          bottom = track_count_reg[TRACK_INDEX_W-1:0] - {{(TRACK_INDEX_W - 1) {1'b0}}, 1'b1};
+          floor = dropped[0] ? track_total_reg[bottom*SUM_W+:SUM_W] : floor_reg;
+          running = (track_count_reg - dropped > popped_entries) ?
+              track_total_reg[popped_entries*SUM_W+:SUM_W] : floor;
+          popped = track_total_reg[0+:SUM_W] - ((popped_entries < track_count_reg) ?
+              track_total_reg[popped_entries*SUM_W+:SUM_W] : floor_reg);
+          if (pops == {COUNT_W{1'b0}}) popped = {SUM_W{1'b0}};
+          kept = track_count_reg - dropped - popped_entries;
+          kept_sum = track_sum_reg - {{(TRACK_SUM_W - SUM_W) {1'b0}}, popped}
+              - (dropped[0] ? {{(TRACK_SUM_W - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
+                 {TRACK_SUM_W{1'b0}});
+
+          // a new region takes every entry under the window
+          if (dec_region_open[queue_index]) begin
+            kept = {TRACK_COUNT_W{1'b0}};
+            floor = running;
+            kept_sum = {TRACK_SUM_W{1'b0}};
+          end
+
+          // this cycle's commits in pipe order, newest first
           pushes = 3'd0;
+          cells = {CELLS_W{1'b0}};
+          pushed = {TRACK_SUM_W{1'b0}};
+          pushed_entries = {LANES * ENTRY_W{1'b0}};
+          pushed_totals = {LANES * SUM_W{1'b0}};
           for (lane = 0; lane < LANES; lane = lane + 1) begin
             if (commit_valid_reg[lane] && commit_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE) begin
-              window_next = {
-                window_next[WINDOW_W-ENTRY_W-1:0],
-                commit_cells_reg[lane*CELLS_W+:CELLS_W],
-                commit_first_reg[lane*CW+:CW]
+              cells = commit_cells_reg[lane*CELLS_W+:CELLS_W];
+              running = running + {{(SUM_W - CELLS_W) {1'b0}}, cells};
+              pushed = pushed + {{(TRACK_SUM_W - CELLS_W) {1'b0}}, cells};
+              pushed_entries = {
+                pushed_entries[(LANES-1)*ENTRY_W-1:0], cells, commit_first_reg[lane*CW+:CW]
               };
+              pushed_totals = {pushed_totals[(LANES-1)*SUM_W-1:0], running};
               pushes = pushes + 3'd1;
             end
           end
-          count_next = kept + {{(COUNT_W - 3) {1'b0}}, pushes};
-          if (count_next > FULL_COUNT) count_next = FULL_COUNT;
+
+          // one move by the pops less the pushes, then the pushes on top
+          shift = {{(SHIFT_W - COUNT_W) {1'b0}}, pops} + LANE_SHIFT
+              - {{(SHIFT_W - 3) {1'b0}}, pushes};
+          moved = {track_reg, {LANES * ENTRY_W{1'b0}}} >> (shift * ENTRY_W);
+          moved_totals = {track_total_reg, {LANES * SUM_W{1'b0}}} >> (shift * SUM_W);
+          track_next = moved[TRACK_W-1:0];
+          track_total_next = moved_totals[TOTALS_W-1:0];
+          for (entry = 0; entry < LANES; entry = entry + 1) begin
+            if (entry < pushes) begin
+              track_next[entry*ENTRY_W+:ENTRY_W]   = pushed_entries[entry*ENTRY_W+:ENTRY_W];
+              track_total_next[entry*SUM_W+:SUM_W] = pushed_totals[entry*SUM_W+:SUM_W];
+            end
+          end
+
+          // the bottom entries leave a full list, the newest of them gives the floor
+          fallen = {SUM_W{1'b0}};
+          track_count_next = kept + {{(TRACK_COUNT_W - 3) {1'b0}}, pushes};
+          if (track_count_next > FULL_TRACK) begin
+            fallen = moved_totals[TRACK*SUM_W+:SUM_W] - floor;
+            floor = moved_totals[TRACK*SUM_W+:SUM_W];
+            track_count_next = FULL_TRACK;
+          end
+          floor_next = floor;
+          track_sum_next = kept_sum + pushed - {{(TRACK_SUM_W - SUM_W) {1'b0}}, fallen};
           seq_next = seq_reg + {{(SEQ_W - 3) {1'b0}}, pushes};
 
+          // the window is the top of the list
+          if (track_count_next > FULL_WINDOW) count_next = FULL_WINDOW[COUNT_W-1:0];
+          else count_next = track_count_next[COUNT_W-1:0];
+        end
+
+        always @* begin : region_update
+          integer lane;
+          reg [BEYOND_W-1:0] covered;
+
           // claimed region, less the covered cells and the straddler surplus
-          covered  = {BEYOND_W{1'b0}};
-          surplus  = {NW{1'b0}};
+          covered = {BEYOND_W{1'b0}};
+          surplus = {NW{1'b0}};
           for (lane = 0; lane < LANES; lane = lane + 1) begin
             if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE) begin
               covered = covered + report_covered_reg[lane*COVERED_W+:BEYOND_W];
@@ -332,19 +413,29 @@ module sbm_occupancy #(
 
         always @(posedge clk) begin
           if (!rst_n) begin
-            count_reg  <= {COUNT_W{1'b0}};
-            beyond_reg <= {BEYOND_W{1'b0}};
-            below_reg  <= {NW{1'b0}};
-            seq_reg    <= {SEQ_W{1'b0}};
+            track_count_reg <= {TRACK_COUNT_W{1'b0}};
+            track_sum_reg   <= {TRACK_SUM_W{1'b0}};
+            floor_reg       <= {SUM_W{1'b0}};
+            count_reg       <= {COUNT_W{1'b0}};
+            beyond_reg      <= {BEYOND_W{1'b0}};
+            below_reg       <= {NW{1'b0}};
+            seq_reg         <= {SEQ_W{1'b0}};
           end else begin
-            count_reg  <= count_next;
-            beyond_reg <= beyond_next;
-            below_reg  <= below_next;
-            seq_reg    <= seq_next;
+            track_count_reg <= track_count_next;
+            track_sum_reg   <= track_sum_next;
+            floor_reg       <= floor_next;
+            count_reg       <= count_next;
+            beyond_reg      <= beyond_next;
+            below_reg       <= below_next;
+            seq_reg         <= seq_next;
           end
         end
 
-        always @(posedge clk) window_reg <= window_next;
+        // entries above the count are never read
+        always @(posedge clk) begin
+          track_reg <= track_next;
+          track_total_reg <= track_total_next;
+        end
 
         // named packets not yet reported, one batch per decision cycle, oldest first
         reg [BATCHES*NW-1:0] batch_count_reg;
@@ -430,8 +521,10 @@ module sbm_occupancy #(
         assign head_named[queue_index] = (batch_count_reg[0+:NW] != {NW{1'b0}}) &&
             (batch_below_reg[0+:NW] == {NW{1'b0}});
 
-        assign window[queue_index*WINDOW_W+:WINDOW_W] = window_reg;
+        assign window[queue_index*WINDOW_W+:WINDOW_W] = track_reg[WINDOW_W-1:0];
         assign window_count[queue_index*COUNT_W+:COUNT_W] = count_reg;
+        assign track_count[queue_index*TRACK_COUNT_W+:TRACK_COUNT_W] = track_count_reg;
+        assign track_sum[queue_index*TRACK_SUM_W+:TRACK_SUM_W] = track_sum_reg;
         assign beyond_open[queue_index] = (beyond_reg != {BEYOND_W{1'b0}});
         assign below_cells[queue_index*NW+:NW] = below_reg;
         assign commit_seq[queue_index*SEQ_W+:SEQ_W] = seq_reg;
@@ -439,6 +532,8 @@ module sbm_occupancy #(
     end else begin : g_no_windows
       assign window       = {QUEUES{{WINDOW_W{1'b0}}}};
       assign window_count = {QUEUES * COUNT_W{1'b0}};
+      assign track_count  = {QUEUES * TRACK_COUNT_W{1'b0}};
+      assign track_sum    = {QUEUES * TRACK_SUM_W{1'b0}};
       assign beyond_open  = {QUEUES{1'b0}};
       assign below_cells  = {QLEN_BITS{1'b0}};
       assign commit_seq   = {QUEUES * SEQ_W{1'b0}};

@@ -19,15 +19,23 @@ module sbm_occupancy_checker #(
     input logic [   7:0] occ_start_valid,
     input logic [  47:0] occ_start_queue,
     input logic [  55:0] occ_start_cells,
+    input logic [   7:0] occ_start_window,
 
     input logic [ 64*NW-1:0] occ_queue_len,
     input logic [ 64*NW-1:0] occ_queue_elig,
     input logic [  8*NW-1:0] occ_port_len,
     input logic [64*16*7-1:0] occ_window_cells,
+    input logic [64*16*CW-1:0] occ_window_first,
     input logic [  64*5-1:0] occ_window_count,
+    input logic [  64*6-1:0] track_count,
     input logic [     63:0] occ_beyond_open,
     input logic [ 64*NW-1:0] below_cells,
     input logic [   64*5-1:0] dec_window_pops,
+    input logic [     63:0] dec_region_open,
+    input logic [      3:0] commit_valid_reg,
+    input logic [     23:0] commit_queue_reg,
+    input logic [    4*7-1:0] commit_cells_reg,
+    input logic [   4*CW-1:0] commit_first_reg,
     input logic [    NW-1:0] occ_resv_total,
     input logic [     63:0] m_queue_nonempty
 );
@@ -120,6 +128,103 @@ module sbm_occupancy_checker #(
   assert property (@(posedge clk) disable iff (!rst_n) occ_resv_total <= ALL_CELLS)
   else $error("held-back reservation total %0d above NUM_CELLS", occ_resv_total);
 
+  // tracked lists kept apart, newest first, and the windows compared with their tops
+  if (PUSHOUT != 0) begin : g_track
+    int track_cells[64][$];
+    int track_first[64][$];
+
+    for (genvar queue = 0; queue < 64; queue++) begin : g_count
+      wire [5:0] tracked = track_count[queue*6+:6];
+      assert property (@(posedge clk) disable iff (!rst_n) tracked <= 6'd32)
+      else $error("queue %0d tracks %0d packets", queue, $sampled(tracked));
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       occ_window_count[queue*5+:5] == (tracked > 6'd16 ? 5'd16 : tracked[4:0]))
+      else $error("queue %0d window of %0d entries is not the top of %0d tracked", queue, $sampled(
+                  occ_window_count[queue*5+:5]), $sampled(tracked));
+    end
+
+    function automatic int tracked_cells(int queue);
+      int sum = 0;
+      for (int entry = 0; entry < track_cells[queue].size(); entry++) sum += track_cells[queue][entry];
+      return sum;
+    endfunction
+
+    // registers hold S(X-1) and the events of X are stable at the falling edge
+    always @(negedge clk) begin
+      if (!rst_n) begin
+        for (int queue = 0; queue < 64; queue++) begin
+          track_cells[queue].delete();
+          track_first[queue].delete();
+        end
+      end else begin
+        automatic bit in_list;
+
+        for (int queue = 0; queue < 64; queue++) begin
+          automatic int size = track_cells[queue].size();
+          automatic int count = size > 16 ? 16 : size;
+          assert (int'(track_count[queue*6+:6]) == size)
+          else $error("queue %0d tracks %0d packets, expected %0d", queue, track_count[queue*6+:6], size);
+          for (int entry = 0; entry < count && entry < int'(occ_window_count[queue*5+:5]); entry++) begin
+            assert (int'(occ_window_cells[(queue*16+entry)*7+:7]) == track_cells[queue][entry] &&
+                    int'(occ_window_first[(queue*16+entry)*CW+:CW]) == track_first[queue][entry])
+            else $error("queue %0d window entry %0d is %0d cells at %0d, expected %0d cells at %0d",
+                        queue, entry, occ_window_cells[(queue*16+entry)*7+:7],
+                        occ_window_first[(queue*16+entry)*CW+:CW], track_cells[queue][entry],
+                        track_first[queue][entry]);
+          end
+          assert (tracked_cells(queue) <= int'(occ_queue_elig[queue*NW+:NW]))
+          else $error("queue %0d tracks %0d cells, eligible %0d", queue, tracked_cells(queue),
+                      occ_queue_elig[queue*NW+:NW]);
+        end
+
+        // starts, from the bottom when the head is tracked
+        for (int port = 0; port < 8; port++) begin
+          automatic int queue = int'(occ_start_queue[port*6+:6]);
+          in_list = 0;
+          if (occ_start_valid[port]) begin
+            in_list = track_cells[queue].size() > 0 &&
+                tracked_cells(queue) == int'(occ_queue_elig[queue*NW+:NW]);
+            assert (occ_start_window[port] == (in_list && track_cells[queue].size() <= 16))
+            else $error("port %0d start of queue %0d: window flag %0d, head tracked %0d of %0d", port,
+                        queue, occ_start_window[port], in_list, track_cells[queue].size());
+            if (in_list) begin
+              assert (int'(occ_start_cells[port*7+:7]) == track_cells[queue][$])
+              else $error("port %0d starts %0d cells of queue %0d, the bottom tracked entry has %0d",
+                          port, occ_start_cells[port*7+:7], queue, track_cells[queue][$]);
+              void'(track_cells[queue].pop_back());
+              void'(track_first[queue].pop_back());
+            end
+          end
+        end
+
+        // claims from the top, a new region takes the rest
+        for (int queue = 0; queue < 64; queue++) begin
+          for (int pop = 0; pop < int'(dec_window_pops[queue*5+:5]); pop++) begin
+            void'(track_cells[queue].pop_front());
+            void'(track_first[queue].pop_front());
+          end
+          if (dec_region_open[queue]) begin
+            track_cells[queue].delete();
+            track_first[queue].delete();
+          end
+        end
+
+        // commits in pipe order, the bottom leaving at 33
+        for (int lane = 0; lane < 4; lane++) begin
+          if (commit_valid_reg[lane]) begin
+            automatic int queue = int'(commit_queue_reg[lane*6+:6]);
+            track_cells[queue].push_front(int'(commit_cells_reg[lane*7+:7]));
+            track_first[queue].push_front(int'(commit_first_reg[lane*CW+:CW]));
+            if (track_cells[queue].size() > 32) begin
+              void'(track_cells[queue].pop_back());
+              void'(track_first[queue].pop_back());
+            end
+          end
+        end
+      end
+    end
+  end
+
 endmodule
 
 bind sbm_occupancy sbm_occupancy_checker #(
@@ -138,14 +243,22 @@ bind sbm_occupancy sbm_occupancy_checker #(
     .occ_start_valid (occ_start_valid),
     .occ_start_queue (occ_start_queue),
     .occ_start_cells (occ_start_cells),
+    .occ_start_window(occ_start_window),
     .occ_queue_len   (occ_queue_len),
     .occ_queue_elig  (occ_queue_elig),
     .occ_port_len    (occ_port_len),
     .occ_window_cells(occ_window_cells),
+    .occ_window_first(occ_window_first),
+    .track_count     (track_count),
     .occ_window_count(occ_window_count),
     .occ_beyond_open (occ_beyond_open),
     .below_cells     (below_cells),
     .dec_window_pops (dec_window_pops),
+    .dec_region_open (dec_region_open),
+    .commit_valid_reg(commit_valid_reg),
+    .commit_queue_reg(commit_queue_reg),
+    .commit_cells_reg(commit_cells_reg),
+    .commit_first_reg(commit_first_reg),
     .occ_resv_total  (occ_resv_total),
     .m_queue_nonempty(m_queue_nonempty)
 );
