@@ -114,8 +114,12 @@ Test                         What it covers
 ``dr14_beyond_window``       A jumbo arrival against 16 one-cell packets in the window and
                              56 cells beyond it above a 10-cell head, then a dequeue request
                              for that queue (DR-14).
-``hot_queue_window``         Claims drain the window of a hot queue while commits to it
-                             refill the window.
+``hot_queue_window``         Claims drain the window of a hot queue while the packets tracked
+                             below it and new commits refill the window.
+``window_refill_region``     A beyond-window claim over the 16 packets tracked below the
+                             window, then 24 one-cell commits above the claimed region, 8 of
+                             which end below the window. Two-cell claims drain the window
+                             until they name those 8 after the refill.
 ``reset_claims``             Reset with claims outstanding (two beyond a window), then
                              arrivals and requests in the first cycle after initialization.
 ``dr15``                     Port 0 far longer than port 1, drained until it leads the
@@ -238,9 +242,11 @@ Testbench            What it checks
                      packets, jumbo arrivals, hot queues, reservations, slow walks and a
                      reset in the middle of the run, plus directed cases (surplus reuse, claims
                      in consecutive cycles, start and claim meetings, a beyond claim above a long
-                     head, starts below a claimed region). It fails unless every case it counts
-                     was reached (beyond-window decisions, ties, windows of 0, 1, 15 and 16
-                     entries, starts with a region open, among others).
+                     head, starts below a claimed region). The testbench keeps its own tracked
+                     lists. It fails unless every case it counts was reached (beyond-window
+                     decisions, ties, windows of 0, 1, 15 and 16 entries, starts with a region
+                     open, among others), and unless the random phases alone reach claims on
+                     a full tracked list, fall-off from the list, refills and refilled claims.
 ``tb_admit``         The same two units in both builds, driven by the same stimulus, against
                      the model's decision function: directed cases and random traffic with
                      named and beyond reports and waits on a named head.
@@ -304,7 +310,7 @@ The cover points of the test plan are cover properties in
 ``dv/checkers/sbm_cover.sv``. Module ``sbm_cover`` is bound to ``sbm_top``
 and reads its ports only. An arrival's egress port is not carried by its
 verdict, so the checker keeps the port of every descriptor handshake per pipe
-until the verdict of that descriptor. Module ``sbm_model_cover`` takes three
+until the verdict of that descriptor. Module ``sbm_model_cover`` takes four
 one-cycle flags from the testbench for cases that only the model sees. Every
 point is sampled outside reset, except the reset point itself. The cover
 property of point ``NAME`` is labelled ``cover_NAME``.
@@ -355,6 +361,8 @@ Cover point                  What it shows                                     T
                              surplus of an earlier one (model).
 ``start_claim_meeting``      A start and a claim on one queue in one decision  ``start_claim_meeting``
                              cycle (model).
+``refilled_claim``           A claim that names a packet which entered its     ``hot_queue_window``,
+                             window by the refill (model).                     ``window_refill_region``
 ============================ ================================================= =============================
 
 In ``four_arrivals`` the first of the four arrivals still fits the free cells,
@@ -408,14 +416,16 @@ Run                            Result      Note
 ``model-test``                 Fails       173 of 174 checks pass. The self-test expects a
                                            request without a response within the start
                                            window to be rejected, and it is not.
-``unit_decision``              Passes      Without ``+CLAIM_HOLD``. 50,839 decisions,
-                                           3,723 push-outs, 49 beyond a window.
+``unit_decision``              Passes      Without ``+CLAIM_HOLD``. 50,787 decisions,
+                                           3,039 push-outs, 40 beyond a window, 103
+                                           refilled packets named.
 ``surplus_same_cycle``         Passes
 ``equal_ports_in_cycle``       Passes
 ``start_claim_meeting``        Passes
 ``commit_during_eviction``     Passes
 ``dr14_beyond_window``         Passes
 ``hot_queue_window``           Passes
+``window_refill_region``       Passes
 ``reset_claims``               Passes
 ``dr15``                       Passes
 ``decision_cases``             Passes

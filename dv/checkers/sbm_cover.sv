@@ -339,7 +339,8 @@ module sbm_model_cover (
     input logic rst_n,
     input logic beyond_decision,
     input logic surplus_reuse,
-    input logic start_claim_meeting
+    input logic start_claim_meeting,
+    input logic refilled_claim
 );
 
   int unsigned hits[string];
@@ -348,6 +349,7 @@ module sbm_model_cover (
     hits["beyond_window_decision"] = 0;
     hits["surplus_same_cycle"] = 0;
     hits["start_claim_meeting"] = 0;
+    hits["refilled_claim"] = 0;
   end
 
   final begin
@@ -362,5 +364,7 @@ module sbm_model_cover (
   cover_start_claim_meeting :
   cover property (@(posedge clk) disable iff (!rst_n) start_claim_meeting)
     hits["start_claim_meeting"]++;
+  cover_refilled_claim :
+  cover property (@(posedge clk) disable iff (!rst_n) refilled_claim) hits["refilled_claim"]++;
 
 endmodule

@@ -287,46 +287,132 @@ task automatic test_dr14_beyond_window();
   end
 endtask
 
-// claims drain the window of a hot queue while commits to it refill the window
+// a beyond-window claim over tracked packets, then commits above the region refill the window
+task automatic test_window_refill_region();
+  int id;
+  int first;
+  int committed;
+  int beyond_before;
+  int refilled_before;
+  int refilled;
+  if (!need_cells(1024)) return;
+  fill_queue(1, 0, MAX_CELLS, 1);
+  fill_queue(1, 3, NUM_CELLS - 2 * MAX_CELLS - 24, MAX_CELLS);
+  settle();
+  check(free_cell_count() == MAX_CELLS + 24, $sformatf(
+        "refill region: %0d cells left free, expected %0d", free_cell_count(), MAX_CELLS + 24));
+  check(sbm_model_queue_tracked(8) == 32 && sbm_model_queue_window(8) == 16, $sformatf(
+        "refill region: model tracks %0d packets of queue 8 with %0d in the window",
+        sbm_model_queue_tracked(8), sbm_model_queue_window(8)));
+
+  // the class 5 reservations hide the free cells
+  apb_write(REG_RESV + 4 * 5, (MAX_CELLS + 24) / 8, 0);
+  wait_cycles(8);
+  beyond_before = sbm_model_count(COUNT_BEYOND_DECISIONS);
+  refilled_before = sbm_model_count(COUNT_REFILLED_CLAIMS);
+
+  // 16 one-cell packets named, 56 beyond over the 16 tracked below the window and 40 older ones
+  id = next_packet_id;
+  send(0, 0, 7, MAX_LENGTH);
+  wait_verdict_of(id);
+  apb_write(REG_RESV + 4 * 5, 0, 0);
+  expect_verdict(id, ADMIT_PUSHOUT, 1, 0);
+
+  // free cells admit 24 one-cell commits while the claim is evicted, 8 end below the window
+  wait_cycles(8);
+  first = next_packet_id;
+  for (int k = 0; k < 24; k++) send(1 + k % 3, 1, 0, 64);
+  do begin
+    @(posedge clk);
+    committed = 0;
+    for (int i = 0; i < queue_list[8].size(); i++) if (queue_list[8][i].id >= first) committed++;
+  end while (committed < 24);
+  wait_cycles(4);
+  $display("[%0d] refill region: commits done with %0d beyond-window cells outstanding", cycle,
+           sbm_model_queue_beyond(8));
+
+  // one more arrival uses up the free cells
+  send(0, 0, 6, MAX_LENGTH);
+  wait_cycles(8);
+  check(sbm_model_count(COUNT_BEYOND_DECISIONS) == beyond_before + 1,
+        "refill region: the model counted no beyond-window decision");
+  check(sbm_model_queue_tracked(8) == 24 && sbm_model_queue_window(8) == 16, $sformatf(
+        "refill region: model tracks %0d packets of queue 8 with %0d in the window",
+        sbm_model_queue_tracked(8), sbm_model_queue_window(8)));
+
+  // two-cell claims, one a cycle, drain the window down to the refilled packets
+  for (int k = 0; k < 12; k++) send(0, 0, 7, 2 * 128);
+  wait_ingress_idle();
+  settle();
+  refilled = sbm_model_count(COUNT_REFILLED_CLAIMS) - refilled_before;
+  $display("[%0d] refill region: %0d packets named after a refill, %0d left in queue 8", cycle,
+           refilled, queue_list[8].size());
+  check(refilled == 8, $sformatf("refill region: %0d packets named after a refill, expected 8",
+                                 refilled));
+  drain();
+  check_all_free("refill region");
+endtask
+
+// claims drain the window of a hot queue, commits and the tracked packets below refill it
 task automatic test_hot_queue_window();
   int first;
   int beyond_before;
+  int refilled_before;
   int claims = 0;
-  int refills = 0;
-  int refilled = 0;
+  int late_commits = 0;
+  int late_evicted = 0;
+  if ($test$plusargs("REGION")) begin
+    test_window_refill_region();
+    return;
+  end
   if (!need_cells(1024)) return;
   fill_queue(1, 0, NUM_CELLS - 200, 2);
   fill_queue(0, 0, 200, 8);
   settle();
+  check(sbm_model_queue_tracked(8) == 32 && sbm_model_queue_window(8) == 16, $sformatf(
+        "hot queue: model tracks %0d packets of queue 8 with %0d in the window",
+        sbm_model_queue_tracked(8), sbm_model_queue_window(8)));
   beyond_before = sbm_model_count(COUNT_BEYOND_DECISIONS);
+  refilled_before = sbm_model_count(COUNT_REFILLED_CLAIMS);
   first_beyond_cycle = -1;
   first = next_packet_id;
 
-  // dequeues of port 0 free the cells that admit the refills, claims take two cells exactly
-  for (int k = 0; k < 25; k++) directed_deq[0].push_back(0);
-  for (int k = 0; k < 60; k++) begin
-    send(0, 1, 0, 2 * 128);
-    send(1, 2 + k % 6, 7, 2 * 128);
-    if (k % 2 == 0) send(2, 2 + (k + 3) % 6, 7, 2 * 128);
+  // dequeues of port 0 free the cells that admit the commits, claims take two cells exactly
+  for (int phase = 0; phase < 3; phase++) begin
+    if (phase == 1) begin
+      // claims alone empty the tracked list, so the window runs dry
+      for (int k = 0; k < 48; k++) send(1 + k % 2, 2 + k % 6, 7, 2 * 128);
+    end else begin
+      for (int k = 0; k < 12 + phase / 2; k++) directed_deq[0].push_back(0);
+      for (int k = 0; k < 30; k++) begin
+        send(0, 1, 0, 2 * 128);
+        send(1, 2 + k % 6, 7, 2 * 128);
+        if (k % 2 == 0) send(2, 2 + (k + 3) % 6, 7, 2 * 128);
+      end
+    end
+    wait_ingress_idle();
+    wait_port_idle(0);
   end
-  wait_ingress_idle();
-  wait_port_idle(0);
   settle();
   for (int id = first; id < next_packet_id; id++) begin
     if (packets[id].code == ADMIT_PUSHOUT && packets[id].victim_port == 1) claims++;
     if (packets[id].queue == 8 && packets[id].commit_cycle > first_beyond_cycle &&
         first_beyond_cycle >= 0) begin
-      refills++;
-      if (packets[id].state == PKT_EVICTED) refilled++;
+      late_commits++;
+      if (packets[id].state == PKT_EVICTED) late_evicted++;
     end
   end
-  $display("[%0d] hot queue: %0d claims on port 1, %0d beyond-window decisions, %0d refills after the first, %0d of them evicted",
-           cycle, claims, sbm_model_count(COUNT_BEYOND_DECISIONS) - beyond_before, refills,
-           refilled);
+  $display("[%0d] hot queue: %0d claims on port 1, %0d beyond the window, %0d refilled packets named",
+           cycle, claims, sbm_model_count(COUNT_BEYOND_DECISIONS) - beyond_before,
+           sbm_model_count(COUNT_REFILLED_CLAIMS) - refilled_before);
+  $display("[%0d] hot queue: %0d commits after the first beyond decision, %0d of them evicted",
+           cycle, late_commits, late_evicted);
   check(claims > 0, "hot queue: no claim on port 1");
+  check(sbm_model_count(COUNT_REFILLED_CLAIMS) > refilled_before,
+        "hot queue: no claim named a packet refilled from the tracked list");
   check(sbm_model_count(COUNT_BEYOND_DECISIONS) > beyond_before,
         "hot queue: the window never ran dry");
-  check(refilled > 0, "hot queue: no packet committed after the window ran dry was evicted");
+  check(late_evicted > 0, "hot queue: no packet committed after the window ran dry was evicted");
 endtask
 
 // reset with claims outstanding, then arrivals and requests in the first cycle after initialization

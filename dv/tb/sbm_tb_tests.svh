@@ -457,6 +457,7 @@ task automatic run_test(string name);
     "commit_during_eviction": test_commit_during_eviction();
     "dr14_beyond_window": test_dr14_beyond_window();
     "hot_queue_window": test_hot_queue_window();
+    "window_refill_region": test_window_refill_region();
     "reset_claims": test_reset_claims();
     "dr15": test_dr15();
     "cases": test_cases();

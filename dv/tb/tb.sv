@@ -146,6 +146,7 @@ module tb #(
   import "DPI-C" function int sbm_model_queue_elig(input int queue_index);
   import "DPI-C" function int sbm_model_queue_beyond(input int queue_index);
   import "DPI-C" function int sbm_model_queue_window(input int queue_index);
+  import "DPI-C" function int sbm_model_queue_tracked(input int queue_index);
   import "DPI-C" function int sbm_model_cycle();
   import "DPI-C" function int sbm_model_history(
     input int which,
@@ -179,6 +180,7 @@ module tb #(
   localparam int COUNT_COMMITS = 17;
   localparam int COUNT_ADMITTED_CELLS = 18;
   localparam int COUNT_DROP_DEVIATIONS = 19;
+  localparam int COUNT_REFILLED_CLAIMS = 20;
 
   // dut ports
   logic                          clk = 1'b0;
@@ -305,9 +307,11 @@ module tb #(
   bit model_beyond_decision = 0;
   bit model_surplus_reuse = 0;
   bit model_start_claim_meeting = 0;
+  bit model_refilled_claim = 0;
   int model_beyond_seen = 0;
   int model_surplus_seen = 0;
   int model_meetings_seen = 0;
+  int model_refilled_seen = 0;
   int first_beyond_cycle = -1;
 
   function automatic void model_tick();
@@ -332,15 +336,18 @@ module tb #(
     count = sbm_model_count(COUNT_START_CLAIM_MEETINGS);
     model_start_claim_meeting = count > model_meetings_seen;
     model_meetings_seen = count;
+    count = sbm_model_count(COUNT_REFILLED_CLAIMS);
+    model_refilled_claim = count > model_refilled_seen;
+    model_refilled_seen = count;
   endfunction
 
   function automatic void dump_model_state();
     $display("model state after decision cycle %0d: F %0d", sbm_model_cycle(), sbm_model_free());
     for (int q = 0; q < 64; q++)
       if (sbm_model_queue_len(q) != 0)
-        $display("  queue %0d: len %0d, elig %0d, window %0d packets, beyond %0d", q,
-                 sbm_model_queue_len(q), sbm_model_queue_elig(q), sbm_model_queue_window(q),
-                 sbm_model_queue_beyond(q));
+        $display("  queue %0d: len %0d, elig %0d, window %0d of %0d tracked packets, beyond %0d",
+                 q, sbm_model_queue_len(q), sbm_model_queue_elig(q), sbm_model_queue_window(q),
+                 sbm_model_queue_tracked(q), sbm_model_queue_beyond(q));
   endfunction
 
   function automatic void model_restart();
@@ -348,6 +355,7 @@ module tb #(
     model_beyond_seen = 0;
     model_surplus_seen = 0;
     model_meetings_seen = 0;
+    model_refilled_seen = 0;
   endfunction
 
   sbm_model_cover model_cover (
@@ -355,7 +363,8 @@ module tb #(
       .rst_n              (rst_n),
       .beyond_decision    (model_beyond_decision),
       .surplus_reuse      (model_surplus_reuse),
-      .start_claim_meeting(model_start_claim_meeting)
+      .start_claim_meeting(model_start_claim_meeting),
+      .refilled_claim     (model_refilled_claim)
   );
 
   // scoreboard state
@@ -1270,6 +1279,7 @@ module tb #(
              ratio(sbm_model_count(COUNT_INVERSIONS), pushouts),
              ratio(sbm_model_count(COUNT_PORT_DEVIATIONS), pushouts),
              ratio(sbm_model_count(COUNT_BEYOND_DECISIONS), pushouts));
+    $display("packets named after a window refill %0d", sbm_model_count(COUNT_REFILLED_CLAIMS));
     $display("policy drops that exact LQD would push out %0d of %0d",
              sbm_model_count(COUNT_DROP_DEVIATIONS), sbm_model_count(COUNT_POLICY_DROPS));
     $display("surplus reused in the cycle %0d times, start and claim met %0d times",

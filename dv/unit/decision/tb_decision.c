@@ -10,6 +10,7 @@
 #define CLASSES 8
 #define QUEUES 64
 #define WINDOW 16
+#define TRACK 32
 #define LANES 4
 #define PACKETS 8192
 #define CLAIMS 4096
@@ -92,7 +93,20 @@ enum query {
   QUERY_EDGE_STARTS,
   QUERY_NAMED_HEAD_ANSWERS,
   QUERY_NAMED_HEAD_WAITS,
+  QUERY_TRACK_COUNT,
+  QUERY_TRACK_BIN,
   QUERIES
+};
+
+/* events of the tracked lists, shared with the testbench */
+enum track_bin {
+  BIN_FULL_CLAIM,
+  BIN_FALLOFF,
+  BIN_REFILL,
+  BIN_REFILLED_CLAIM,
+  BIN_BEYOND_DROP,
+  BIN_START_BELOW,
+  TRACK_BINS
 };
 
 enum status {
@@ -120,6 +134,9 @@ struct packet {
   int reported;
   int cells_left;
   int named_by_record;
+  int tracked;
+  int in_window;
+  int refilled;
   int older;
   int newer;
 };
@@ -191,7 +208,9 @@ static unsigned long long random_state;
 static int knobs[KNOBS];
 
 static struct sbm_decide_state state;
-static int window_ids[QUEUES][WINDOW];
+/* tracked list T(q), bottom entry first, the window being its top */
+static int track_ids[QUEUES][TRACK];
+static int track_count[QUEUES];
 static long commit_count[QUEUES];
 
 static struct packet packets[PACKETS];
@@ -289,6 +308,7 @@ static int last_start_cycle[QUEUES];
 
 static long counts[QUERIES];
 static long window_bins[4];
+static long track_bins[TRACK_BINS];
 
 static unsigned next_random(void) {
   random_state ^= random_state << 13;
@@ -400,13 +420,61 @@ static int head_packet(int queue) {
   return -1;
 }
 
+/* tracked lists */
+
+/* a commit goes on top */
+static void track_add(int queue, int index) {
+  track_ids[queue][track_count[queue]++] = index;
+  packets[index].tracked = 1;
+  packets[index].in_window = 1;
+}
+
+static void track_drop_bottom(int queue) {
+  struct packet *packet = &packets[track_ids[queue][0]];
+  packet->tracked = 0;
+  packet->in_window = 0;
+  track_count[queue]--;
+  memmove(&track_ids[queue][0], &track_ids[queue][1], sizeof(int) * (size_t)track_count[queue]);
+}
+
+static int track_drop_top(int queue) {
+  int index = track_ids[queue][--track_count[queue]];
+  packets[index].tracked = 0;
+  packets[index].in_window = 0;
+  return index;
+}
+
+/* window of the state set back to the top of the list, returns the entries that moved in from below */
+static int window_from_track(int queue) {
+  struct sbm_decide_queue *q = &state.queue[queue];
+  int count = track_count[queue];
+  int bottom = count > WINDOW ? count - WINDOW : 0;
+  int moved = 0;
+  for (int entry = 0; entry < count; entry++) {
+    struct packet *packet = &packets[track_ids[queue][entry]];
+    if (entry < bottom) {
+      packet->in_window = 0;
+      continue;
+    }
+    if (!packet->in_window) {
+      packet->in_window = 1;
+      packet->refilled = 1;
+      moved++;
+    }
+    q->window[entry - bottom].first_cell = packet->first_cell;
+    q->window[entry - bottom].cells = packet->cells;
+  }
+  q->window_count = count - bottom;
+  return moved;
+}
+
 /* initial state */
 
 static void clear_all(void) {
   memset(&state, 0, sizeof state);
   state.pushout = pushout_build;
   state.free_cells = num_cells;
-  memset(window_ids, 0, sizeof window_ids);
+  memset(track_count, 0, sizeof track_count);
   memset(commit_count, 0, sizeof commit_count);
   free_packet_count = 0;
   for (int index = PACKETS - 1; index >= 0; index--) {
@@ -472,6 +540,7 @@ void tb_decision_init(int cells, int latency, int seed, int pushout) {
   knobs[KNOB_HEAD_BUSY] = 1;
   memset(counts, 0, sizeof counts);
   memset(window_bins, 0, sizeof window_bins);
+  memset(track_bins, 0, sizeof track_bins);
   checks_passed = 0;
   checks_failed = 0;
   clear_all();
@@ -512,6 +581,8 @@ int tb_decision_query(int what, int index) {
     case QUERY_PORT_LEN: return port_len(index);
     case QUERY_FREE: return state.free_cells;
     case QUERY_WINDOW_BIN: return (int)window_bins[index & 3];
+    case QUERY_TRACK_COUNT: return track_count[index];
+    case QUERY_TRACK_BIN: return index >= 0 && index < TRACK_BINS ? (int)track_bins[index] : 0;
     case QUERY_IDLE: {
       /* nothing presented, in flight, claimed or answered */
       int busy = 0;
@@ -1166,9 +1237,9 @@ static void apply_starts(int cycle) {
     }
     {
       struct packet *packet = &packets[head];
-      int in_window = q->window_count > 0 && window_ids[queue][0] == head;
-      for (int entry = 1; entry < q->window_count; entry++)
-        if (window_ids[queue][entry] == head) fail("testbench state: head of queue %d above the window bottom", queue);
+      int in_window = packet->tracked && packet->in_window;
+      if (packet->tracked && track_ids[queue][0] != head)
+        fail("testbench state: head of queue %d tracked above the bottom entry", queue);
       expect_value(seen_start[port][2], 1, "occ_start_valid[%d]", port);
       expect_value(seen_start[port][3], queue, "occ_start_queue[%d]", port);
       expect_value(seen_start[port][4], packet->cells, "occ_start_cells[%d] of queue %d", port, queue);
@@ -1176,12 +1247,10 @@ static void apply_starts(int cycle) {
       q->len -= packet->cells;
       q->elig -= packet->cells;
       if (q->beyond > 0) q->cells_below -= packet->cells;
-      if (in_window) {
-        for (int entry = 0; entry + 1 < q->window_count; entry++) {
-          q->window[entry] = q->window[entry + 1];
-          window_ids[queue][entry] = window_ids[queue][entry + 1];
-        }
-        q->window_count--;
+      if (packet->tracked) {
+        if (!in_window) track_bins[BIN_START_BELOW]++;
+        track_drop_bottom(queue);
+        if (window_from_track(queue) != 0) fail("testbench state: window of queue %d grew at a start", queue);
       }
       packet->status = PACKET_STARTED;
       deq->response_empty = 0;
@@ -1329,12 +1398,24 @@ static void decide(int cycle) {
           fail("model named %d packets of queue %d with %d in the window", claim->named, victim_queue, window_count);
           continue;
         }
+        if (track_count[victim_queue] == TRACK) track_bins[BIN_FULL_CLAIM]++;
         for (int i = 0; i < claim->named; i++) {
-          int id = window_ids[victim_queue][window_count - 1 - i];
+          int id = track_drop_top(victim_queue);
           named_ids[i] = id;
+          if (packets[id].first_cell != q->window[window_count - 1 - i].first_cell)
+            fail("testbench state: tracked entry %d of queue %d is not window entry %d", id, victim_queue, i);
           if (packets[id].status != PACKET_ELIGIBLE)
             fail("model named packet %d of queue %d twice", id, victim_queue);
+          if (packets[id].refilled) track_bins[BIN_REFILLED_CLAIM]++;
           packets[id].status = PACKET_NAMED;
+        }
+
+        /* what is left lies in or under the new region */
+        if (claim->beyond > 0 && track_count[victim_queue] > 0) {
+          track_bins[BIN_BEYOND_DROP]++;
+          if (packets[track_ids[victim_queue][track_count[victim_queue] - 1]].in_window)
+            fail("testbench state: queue %d window not empty at a beyond-window claim", victim_queue);
+          while (track_count[victim_queue] > 0) track_drop_top(victim_queue);
         }
         if (claim->named > 0 && packets[named_ids[0]].first_cell != claim->first_cell)
           fail("model's named first cell %d, top of the window %d", claim->first_cell,
@@ -1418,18 +1499,12 @@ static void end_of_cycle(int cycle) {
     q->elig += packet->cells;
     if (!pushout_build) continue;
     q->commit_seq = (int)(commit_count[queue] & 0xffff);
-    if (q->window_count == WINDOW) {
-      if (q->beyond > 0) counts[QUERY_FALLOFF_REGION]++;
-      for (int entry = 0; entry + 1 < WINDOW; entry++) {
-        q->window[entry] = q->window[entry + 1];
-        window_ids[queue][entry] = window_ids[queue][entry + 1];
-      }
-      q->window_count--;
+    if (track_count[queue] >= WINDOW && q->beyond > 0) counts[QUERY_FALLOFF_REGION]++;
+    if (track_count[queue] == TRACK) {
+      track_drop_bottom(queue);
+      track_bins[BIN_FALLOFF]++;
     }
-    q->window[q->window_count].first_cell = packet->first_cell;
-    q->window[q->window_count].cells = packet->cells;
-    window_ids[queue][q->window_count] = index;
-    q->window_count++;
+    track_add(queue, index);
   }
 
   /* dequeue frees */
@@ -1454,10 +1529,17 @@ static void end_of_cycle(int cycle) {
       if (q->beyond < 0) fail("testbench state: X(%d) below zero", report->queue);
       if (q->beyond == 0) q->cells_below = 0;
     }
+    if (packets[report->packet].tracked)
+      fail("queue %d: evicted packet at first cell %d is still tracked", report->queue,
+           packets[report->packet].first_cell);
     packets[report->packet].status = PACKET_EVICTED;
     retire_if_done(report->packet);
   }
   report_count = remaining;
+
+  /* refill, the windows are the tops of the tracked lists again */
+  for (int queue = 0; queue < QUEUES && pushout_build; queue++)
+    if (window_from_track(queue) > 0) track_bins[BIN_REFILL]++;
 
   for (int q = 0; q < QUEUES; q++) length_history[ring(cycle)][q] = state.queue[q].len;
 }

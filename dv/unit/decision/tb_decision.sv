@@ -71,6 +71,17 @@ module tb_decision #(
   localparam int QUERY_EDGE_STARTS = 34;
   localparam int QUERY_NAMED_HEAD_ANSWERS = 35;
   localparam int QUERY_NAMED_HEAD_WAITS = 36;
+  localparam int QUERY_TRACK_COUNT = 37;
+  localparam int QUERY_TRACK_BIN = 38;
+
+  // bins of QUERY_TRACK_BIN
+  localparam int BIN_FULL_CLAIM = 0;
+  localparam int BIN_FALLOFF = 1;
+  localparam int BIN_REFILL = 2;
+  localparam int BIN_REFILLED_CLAIM = 3;
+  localparam int BIN_BEYOND_DROP = 4;
+  localparam int BIN_START_BELOW = 5;
+  localparam int TRACK_BINS = 6;
 
   import "DPI-C" function void tb_decision_init(
     input int cells,
@@ -639,14 +650,17 @@ module tb_decision #(
   task automatic test_hot_queue_claims();
     int count_start;
     int runs_start;
+    int refilled_start;
     reset_block();
     fill(1, 0, 1, 150);
     fill(2, 0, 72, 1);
     fill(2, 1, 34, 1);
     check(query(QUERY_FREE) == 0, "hot queue: buffer full");
     check(query(QUERY_WINDOW_COUNT, 8) == 16, "hot queue: window full");
+    check(query(QUERY_TRACK_COUNT, 8) == 32, "hot queue: tracked list full");
     count_start = query(QUERY_PUSHOUTS);
     runs_start  = query(QUERY_CLAIM_RUNS);
+    refilled_start = query(QUERY_TRACK_BIN, BIN_REFILLED_CLAIM);
     for (int round = 0; round < 6; round++)
       for (int pipe = 0; pipe < 4; pipe++)
         tb_decision_push_descriptor(pipe, 3, pipe, (1 + (round + pipe) % 3) * 128);
@@ -655,6 +669,8 @@ module tb_decision #(
     check(query(QUERY_NAMED_BELOW) > 0, "hot queue: claims leave window entries below them");
     check(query(QUERY_CLAIM_RUNS) > runs_start,
           "hot queue: claims on one queue in consecutive cycles");
+    check(query(QUERY_TRACK_BIN, BIN_REFILLED_CLAIM) > refilled_start,
+          "hot queue: claims name packets refilled from the tracked list");
   endtask
 
   // one-packet queue, a start and a claim in one cycle and in consecutive cycles
@@ -684,6 +700,7 @@ module tb_decision #(
   task automatic test_beyond_long_head();
     int beyond_start = query(QUERY_BEYOND_DECISIONS);
     int long_start = query(QUERY_LONG_HEAD);
+    int dropped_start;
     reset_block();
     fill(1, 0, 10, 1);
     fill(1, 0, 1, 16);
@@ -691,10 +708,14 @@ module tb_decision #(
     fill(0, 0, 14, 1);
     check(query(QUERY_FREE) == 0, "beyond: buffer full");
     check(query(QUERY_WINDOW_COUNT, 8) == 16, "beyond: the long packet fell off the window");
+    check(query(QUERY_TRACK_COUNT, 8) == 17, "beyond: the long packet is still tracked");
+    dropped_start = query(QUERY_TRACK_BIN, BIN_BEYOND_DROP);
     tb_decision_push_descriptor(0, 3, 0, 18 * 128);
     tb_decision_push_request(1, 0, cycle + 4);
     settle();
     check(query(QUERY_BEYOND_DECISIONS) > beyond_start, "beyond: deficit taken beyond the window");
+    check(query(QUERY_TRACK_BIN, BIN_BEYOND_DROP) > dropped_start,
+          "beyond: the long packet left the tracked list at the claim");
     check(query(QUERY_LONG_HEAD) > long_start, "beyond: long packet below the claimed region");
     check(query(QUERY_QUEUE_LEN, 8) == 0, "beyond: the straddler's surplus left the queue");
     check(query(QUERY_FREE) == 8, "beyond: the straddler's surplus is free");
@@ -867,7 +888,9 @@ module tb_decision #(
 
   task automatic test_random();
     int phases = RANDOM_PHASES;
+    int track_start[TRACK_BINS];
     void'($value$plusargs("PHASES=%d", phases));
+    for (int bin = 0; bin < TRACK_BINS; bin++) track_start[bin] = query(QUERY_TRACK_BIN, bin);
     reset_block();
     for (int phase = 0; phase < phases; phase++) begin
       random_phase(phase);
@@ -876,6 +899,19 @@ module tb_decision #(
     end
     quiet_knobs();
     settle(20000);
+    if (PUSHOUT == 0) return;
+    check(query(QUERY_TRACK_BIN, BIN_FULL_CLAIM) > track_start[BIN_FULL_CLAIM],
+          "random: claim on a queue tracking 32 packets");
+    check(query(QUERY_TRACK_BIN, BIN_FALLOFF) > track_start[BIN_FALLOFF],
+          "random: commit onto a full tracked list");
+    check(query(QUERY_TRACK_BIN, BIN_REFILL) > track_start[BIN_REFILL],
+          "random: window refilled from the tracked list");
+    check(query(QUERY_TRACK_BIN, BIN_REFILLED_CLAIM) > track_start[BIN_REFILLED_CLAIM],
+          "random: claim naming a refilled packet");
+    check(query(QUERY_TRACK_BIN, BIN_BEYOND_DROP) > track_start[BIN_BEYOND_DROP],
+          "random: beyond-window claim over tracked packets");
+    check(query(QUERY_TRACK_BIN, BIN_START_BELOW) > track_start[BIN_START_BELOW],
+          "random: start of a tracked packet below the window");
   endtask
 
   task automatic check_reached();
@@ -924,6 +960,11 @@ module tb_decision #(
         query(QUERY_EDGE_STARTS), query(QUERY_NAMED_HEAD_ANSWERS), query(QUERY_NAMED_HEAD_WAITS));
     $display("claims on windows of 0/1/15/16 entries %0d/%0d/%0d/%0d", query(QUERY_WINDOW_BIN, 0),
              query(QUERY_WINDOW_BIN, 1), query(QUERY_WINDOW_BIN, 2), query(QUERY_WINDOW_BIN, 3));
+    $display("claims on 32 tracked %0d, fall-offs %0d, refills %0d, refilled packets named %0d",
+             query(QUERY_TRACK_BIN, BIN_FULL_CLAIM), query(QUERY_TRACK_BIN, BIN_FALLOFF), query(
+             QUERY_TRACK_BIN, BIN_REFILL), query(QUERY_TRACK_BIN, BIN_REFILLED_CLAIM));
+    $display("tracked lists dropped by beyond-window claims %0d, starts below the window %0d",
+             query(QUERY_TRACK_BIN, BIN_BEYOND_DROP), query(QUERY_TRACK_BIN, BIN_START_BELOW));
   endtask
 
   initial begin
