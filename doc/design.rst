@@ -277,12 +277,30 @@ Signal                   Dir     Width             Meaning
 Occupancy registers ``S(X)`` from the loop's ``dec_*`` outputs plus the commits
 seen on ``tr_append_*`` in ``X - 1`` and the beyond reports of ``X - 1``. The
 loop's outputs already hold the claims and starts of ``X``. Per queue it keeps
-the window of up to 16 entries ``{first cell, cells}``, the beyond cells not
-yet covered ``X(q)``, the cells below the claimed region and ``commit_seq``.
-A commit pushes its packet on top of the window, after the cycle's pops, and
-a seventeenth entry falls off the bottom. A beyond report lowers ``X(q)`` by
-its covered cells, and its surplus lowers ``len``, ``elig``, ``plen`` and the
-cells below the region.
+a tracked list of up to 32 packets ``{first cell, cells}``, newest first,
+whose top 16 entries are the window, the beyond cells not yet covered
+``X(q)``, the cells below the claimed region and ``commit_seq``. The pops of
+the cycle and the commits are applied as one shift of the list, with the
+commits then placed on top in pipe order, and a thirty-third entry leaves
+the bottom. Because the window is read from the top of the list every cycle,
+entries below it move up as the window is popped, which is the refill. A
+beyond-window claim clears the list below the popped entries, and a start of
+the tracked bottom packet removes it. Each entry also holds the running cell
+total of the list, so a pop or a fall-off adjusts the registered tracked
+cell sum with one subtract, and the head is tracked exactly when ``elig(q)``
+equals that sum. A beyond report lowers ``X(q)`` by its covered cells, and
+its surplus lowers ``len``, ``elig``, ``plen`` and the cells below the
+region.
+
+The tracked list with its running totals costs about 48,000 registers and
+doubles the area of the occupancy tracker (114,423 um2 against 57,122 um2,
+synthesized alone at full size with about 1,900 registers of loop outputs
+that were removed afterwards).
+Refill from the list, rather than from the link memory, keeps the window a
+function of the exact state: a link-memory read would land at a cycle set by
+bank arbitration, which the specification could not state exactly. A queue
+whose 32 tracked packets are all claimed, and which receives no commits,
+falls back to beyond-window claims.
 
 A start request of port ``j`` for class ``c`` names queue ``q = 8j + c`` and is
 decided on the registered state. It is answered empty when ``elig(q)`` is
@@ -655,12 +673,16 @@ Not built
 The following parts of the architecture are not in this build.
 
 * Four push-out lanes. One walk runs at a time and every event uses lane 0.
-* Window refill reads. A packet that falls off a window is not read back
-  into it, and stays eligible outside the window.
+* Window refill reads from the link memory. The window is refilled from the
+  occupancy tracker's list of 32 packets, and a packet that falls off that
+  list is never read back.
 * The reclaimed-cell path of the tree. Evicted cells go back to the
   free-cell manager, and the tree takes every cell from it.
 * The carry-select decision loop. The loop is four chained exact decisions
-  restructured to narrow changes, and it misses the clock.
+  restructured to narrow changes, and it misses the clock. Partial
+  carry-select structures (window covers precomputed per queue, offer tests
+  selected by window position, window sums from running totals) gained 0.1
+  to 0.7 ns for 35 to 50 % more loop area and were not kept (doc/synthesis.rst).
 
 Reset
 -----

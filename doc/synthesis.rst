@@ -83,8 +83,11 @@ Cells not used       ``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``
 Results
 -------
 
-These are the figures of the present design, as ``make synth`` measured
-them. Slack is timed with an ideal clock and wire loads by fan-out. The
+These are the figures that ``make synth`` measured on the design before the
+link memory was banked and the occupancy tracker gained its tracked lists.
+The run has not been repeated since, so the link memory rows and the area
+below are out of date (the tracked lists add about 57,000 um2, measured on
+the occupancy tracker alone). Slack is timed with an ideal clock and wire loads by fan-out. The
 estimate of the layout that synthesis also makes (wires, clock tree, port
 buffers) puts the miss at 10,185 ps.
 
@@ -111,6 +114,30 @@ The loop is also synthesized alone by ``make synth-loop``, inside a wrapper
 the constraints of ``syn/loop.sdc``. Its worst slack is -10,071 ps (the
 layout estimate -8,317 ps), with 603,445 cells, 13,950 of them the
 wrapper's registers, and 69,095 um2.
+
+Three loop structures were synthesized this way before the present one was
+kept. A plain chain of four exact decisions missed by 18,313 ps. Partial
+carry-select structures were then tried on top of the present loop:
+
+=============================================== ============ =========== =========
+Structure                                       Slack (ps)   Area (um2)  Cells
+=============================================== ============ =========== =========
+Present loop (narrow changes between arrivals)  -10,071      69,095      603,445
+Covers of all 64 queues in every step, the      -11,488      97,136      856,638
+victim port only selecting
+Window sums from running totals kept by         -10,358      76,753      668,215
+occupancy, no adder tree in the loop
+Offer test per window position precomputed      -9,946       93,615      787,288
+per queue, each step selecting a row
+The last two together                           -9,330       104,339     890,872
+=============================================== ============ =========== =========
+
+The best of them gains 0.7 ns for half again the loop's area, and two
+versions of the same logic differed by 0.4 ns, so none was kept. The worst
+path runs through all four arrivals at 2.5 to 2.9 ns each. A full
+carry-select chain must also precompute offers for earlier admissions to the
+same queue in the cycle, and its corrections from two cycles back need one
+more bit (``SBM_DELTA_W`` 13). It is not built.
 
 Worst paths by unit
 -------------------

@@ -109,9 +109,9 @@ installs missing packages and calls the test command.
 | Ingress ready, 129-byte push-out load | 5.78 % of 40,000 cycles at 1,024 cells (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
 | Throughput against the ideal model | 33.3 % short over 600,000 cycles at 1,024 cells (target within 1 %) | `make targets` (`target_throughput`) |
 | Fragmentation overhead | skewed 0.0 % over 150 bursts at 1,024 cells (target 0.2 %) | `make test` (`target_fragmentation_short`) |
-| Worst setup slack at 400 MHz, full size | -12,181 ps (decision loop) | `make synth` |
+| Worst setup slack at 400 MHz, full size | -12,181 ps (decision loop), before the banked link memory and the tracked lists | `make synth` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
-| Cells, registers, area, full size | 1,465,336 cells, 96,266 registers, 618,905 um2 of which 442,503 um2 in 176 RAM macros | `make synth` |
+| Cells, registers, area, full size | 1,465,336 cells, 96,266 registers, 618,905 um2 of which 442,503 um2 in 176 RAM macros, before the banked link memory and the tracked lists | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 26.6 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 40 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
