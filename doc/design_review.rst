@@ -179,8 +179,9 @@ Review of the decision-path revision
      - Not met. The loop was synthesized alone at full size. The first
        build, a plain chain of four exact decisions, missed by 18.3 ns. The
        present loop passes narrow changes between the arrivals and misses
-       by 10,071 ps (69,095 um2, 603,445 cells). The carry-select chain is
-       not built.
+       by 10,071 ps (69,095 um2, 603,445 cells). Partial carry-select
+       structures reached -9,330 ps at best, for 50 % more area, and were
+       not kept. The full carry-select chain is not built.
      - ``make synth-loop``. Listed in the known issues.
    * - DR-12
      - A window packet claimed in one cycle is claimed again in the next,
@@ -206,7 +207,8 @@ Review of the decision-path revision
      - A claimed region in cells below the window. Starts only below it, and
        the straddling packet is evicted whole with its surplus returned at
        its report.
-     - ``dr14_beyond_window``, unit ``tb_decision``
+     - ``dr14_beyond_window``, ``window_refill_region``, unit
+       ``tb_decision``
    * - DR-15
      - Saturated incremental port differences drift from the truth.
      - medium

@@ -410,12 +410,14 @@ may wait for the link memory. The start is decided exactly on ``S(g-1)`` and
 is applied in cycle ``g`` before the arrivals of that cycle. The first beat of
 the response, packet or empty, is valid in exactly cycle ``g + 2``.
 
-``START_WINDOW`` is the value of the present implementation, not a derived
-bound. A start waits while the queue's oldest linked packet is named by a
-claim whose eviction has not yet been reported, and the present push-out
-engine serves the claims of all queues one walk at a time, in decision
-order. The longest waits seen in the ``make test`` runs are about 1,000
-cycles.
+``START_WINDOW`` is a limit of the testbench, not a derived bound. The link
+memory's part of a start's wait is bounded: a head advance after an earlier
+start of the queue takes at most 264 cycles, and the splice of a packet
+just committed at most 1,572. A start also waits while the queue's oldest
+linked packet is named by a claim whose eviction has not yet been reported,
+and the push-out engine serves the claims of all queues one walk at a time,
+in decision order, so that part of the wait has no small bound. The longest
+wait seen in the ``make test`` runs is 695 cycles.
 
 If the queue's oldest eligible packet may start, the response carries that
 packet: ``n`` beats, one cell address each, in the order the addresses were

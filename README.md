@@ -126,10 +126,10 @@ No layout (`make pnr`) has been run.
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz missed by 12.2 ns | The four decisions of a cycle are still a chain, now of narrow changes between arrivals. The carry-select loop of the architecture is not built (design review DR-8, DR-11). |
+| Timing at 400 MHz missed by 12.2 ns | The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
 | Ingress ready and throughput targets missed | The push-out engine runs one eviction walk at a time on lane 0 and serves the claims of all queues in decision order. Banking the link memory left ingress ready where it was (5.77 % against 5.78 %), so the walk is the limit. Four eviction lanes and the reclaimed-cell path of the address tree are not built (DR-6, DR-7, R-3). The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64` and `four_queue_claims` fail on this and are listed in `dv/tests/known_issues.tsv`. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the single walk. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,572 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
-| No window refill | A packet that leaves a queue's window of 16 is never read back into it, so deficits deeper than the window are claimed in cells below it more often than needed. |
+| Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which the one walk serves one claim at a time. |
 | No eviction deadline | The specification gives none (`EVICT_WINDOW` is not yet stated), and the testbench checks only that every expected eviction appears by the end of a test. |
 | Beyond-window walk from the tail | A claim with only beyond-window cells walks down from the queue's tail past packets committed after it, one packet record a cycle. |
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
