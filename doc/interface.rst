@@ -417,7 +417,7 @@ just committed at most 1,572. A start also waits while the queue's oldest
 linked packet is named by a claim whose eviction has not yet been reported,
 and the push-out engine serves the claims of all queues one walk at a time,
 in decision order, so that part of the wait has no small bound. The longest
-wait seen in the ``make test`` runs is 695 cycles.
+wait measured in the ``random`` test is 695 cycles.
 
 If the queue's oldest eligible packet may start, the response carries that
 packet: ``n`` beats, one cell address each, in the order the addresses were
