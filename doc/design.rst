@@ -556,7 +556,12 @@ Start bound
 A request handshaked in cycle ``s`` raises ``dq_start_req`` from ``s + 2``.
 Occupancy answers empty at once when the queue has no eligible packet, and
 otherwise grants when ``lm_head_valid`` is high and the head is not named.
-The head is hidden for the reasons below.
+It also answers empty in the cycle in which a straddler's report is
+registered, when nothing eligible lies under the straddler. The link memory
+shows the head past the straddler from the cycle after its unlink, which can
+be one cycle before the report reaches the counts, and in that cycle the
+straddler is still the oldest eligible packet. The head is hidden for the
+reasons below.
 
 * Head advance ``A``. A previous start of the same queue leaves it pending.
   Without a read the head is back two cycles after that start. With a read,

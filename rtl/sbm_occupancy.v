@@ -170,6 +170,7 @@ module sbm_occupancy #(
   wire [  QUEUES*TRACK_SUM_W-1:0] track_sum;
   wire [        QUEUES*SEQ_W-1:0] commit_seq;
   wire [              QUEUES-1:0] head_named;
+  wire [              QUEUES-1:0] straddler_oldest;
 
   // the head is tracked when nothing eligible lies below the tracked list
   reg  [              QUEUES-1:0] head_tracked;
@@ -205,8 +206,10 @@ module sbm_occupancy #(
       elig = elig_reg[queue*NW+:NW];
       below = !beyond_open[queue] || (head_cells <= below_cells[queue*NW+:NW]);
       shown = lm_head_valid[queue] && !head_named[queue];
-      grant[port] = dq_start_req[port] && (elig != {NW{1'b0}}) && shown && below;
-      empty[port] = dq_start_req[port] && ((elig == {NW{1'b0}}) || (shown && !below));
+      grant[port] = dq_start_req[port] && (elig != {NW{1'b0}}) && shown && below &&
+          !straddler_oldest[queue];
+      empty[port] = dq_start_req[port] && ((elig == {NW{1'b0}}) || straddler_oldest[queue] ||
+          (shown && !below));
       start_queue[port*QUEUE_W+:QUEUE_W] = queue;
       start_cells[port*CELLS_W+:CELLS_W] = grant[port] ? head_cells[CELLS_W-1:0] : {CELLS_W{1'b0}};
 
@@ -387,19 +390,26 @@ module sbm_occupancy #(
           else count_next = track_count_next[COUNT_W-1:0];
         end
 
+        // report surplus, in a block of its own because the start grant reads it
+        always @* begin : report_surplus
+          integer lane;
+          surplus = {NW{1'b0}};
+          for (lane = 0; lane < LANES; lane = lane + 1) begin
+            if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE)
+              surplus = surplus
+                  + {{(NW - SURPLUS_W) {1'b0}}, report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W]};
+          end
+        end
+
         always @* begin : region_update
           integer lane;
           reg [BEYOND_W-1:0] covered;
 
           // claimed region, less the covered cells and the straddler surplus
           covered = {BEYOND_W{1'b0}};
-          surplus = {NW{1'b0}};
           for (lane = 0; lane < LANES; lane = lane + 1) begin
-            if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE) begin
+            if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE)
               covered = covered + report_covered_reg[lane*COVERED_W+:BEYOND_W];
-              surplus = surplus
-                  + {{(NW - SURPLUS_W) {1'b0}}, report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W]};
-            end
           end
           beyond_next = beyond_reg - covered;
           below_next = below_reg - surplus
@@ -521,6 +531,11 @@ module sbm_occupancy #(
         assign head_named[queue_index] = (batch_count_reg[0+:NW] != {NW{1'b0}}) &&
             (batch_below_reg[0+:NW] == {NW{1'b0}});
 
+        // The straddler stays the oldest eligible packet until its report is in
+        // the counts, but the link memory can show the head past it one cycle
+        // earlier. Answer empty then, since the straddler cannot start.
+        assign straddler_oldest[queue_index] = (surplus != {NW{1'b0}}) && (below_reg == surplus);
+
         assign window[queue_index*WINDOW_W+:WINDOW_W] = track_reg[WINDOW_W-1:0];
         assign window_count[queue_index*COUNT_W+:COUNT_W] = count_reg;
         assign track_count[queue_index*TRACK_COUNT_W+:TRACK_COUNT_W] = track_count_reg;
@@ -530,14 +545,15 @@ module sbm_occupancy #(
         assign commit_seq[queue_index*SEQ_W+:SEQ_W] = seq_reg;
       end
     end else begin : g_no_windows
-      assign window       = {QUEUES{{WINDOW_W{1'b0}}}};
-      assign window_count = {QUEUES * COUNT_W{1'b0}};
-      assign track_count  = {QUEUES * TRACK_COUNT_W{1'b0}};
-      assign track_sum    = {QUEUES * TRACK_SUM_W{1'b0}};
-      assign beyond_open  = {QUEUES{1'b0}};
-      assign below_cells  = {QLEN_BITS{1'b0}};
-      assign commit_seq   = {QUEUES * SEQ_W{1'b0}};
-      assign head_named   = {QUEUES{1'b0}};
+      assign window           = {QUEUES{{WINDOW_W{1'b0}}}};
+      assign window_count     = {QUEUES * COUNT_W{1'b0}};
+      assign track_count      = {QUEUES * TRACK_COUNT_W{1'b0}};
+      assign track_sum        = {QUEUES * TRACK_SUM_W{1'b0}};
+      assign beyond_open      = {QUEUES{1'b0}};
+      assign below_cells      = {QLEN_BITS{1'b0}};
+      assign commit_seq       = {QUEUES * SEQ_W{1'b0}};
+      assign head_named       = {QUEUES{1'b0}};
+      assign straddler_oldest = {QUEUES{1'b0}};
 
       // the threshold build takes no claims
       wire unused_claims = ^{dec_window_pops, dec_region_open, dec_region_cells, commit_first_reg,
