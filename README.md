@@ -104,23 +104,25 @@ installs missing packages and calls the test command.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Verdict latency | exactly 4 cycles on each of 77,976 verdicts (limit 8) | `make targets` (`target_inversions`), and asserted in every run |
-| Priority inversions, three-class mix | 0.24 % of push-outs (target 0.5 %), beyond-window decisions 0.71 % of push-outs, victim-port deviations 0 | `make targets` (`target_inversions`, 600,000 cycles at 1,024 cells) |
-| Ingress ready, 129-byte push-out load | 5.78 % of 40,000 cycles at 1,024 cells (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
-| Throughput against the ideal model | 33.3 % short over 600,000 cycles at 1,024 cells (target within 1 %) | `make targets` (`target_throughput`) |
+| Verdict latency | exactly 4 cycles on each of 11,212 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
+| Priority inversions, three-class mix | 0.00 % of 644 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.47 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
+| Ingress ready, 129-byte push-out load | 4.63 % of 40,000 cycles at 1,024 cells, 76 % of arrivals pushing out (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
+| Throughput against the ideal model | 30.7 % short over 50,000 cycles at 1,024 cells (target within 1 %) | `make test` (`target_throughput_short`) |
 | Fragmentation overhead | skewed 0.0 % over 150 bursts at 1,024 cells (target 0.2 %) | `make test` (`target_fragmentation_short`) |
 | Worst setup slack at 400 MHz, full size | -12,181 ps (decision loop), before the banked link memory and the tracked lists | `make synth` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
 | Cells, registers, area, full size | 1,465,336 cells, 96,266 registers, 618,905 um2 of which 442,503 um2 in 176 RAM macros, before the banked link memory and the tracked lists | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 26.6 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
-| Mutants | 40 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
+| Mutants | 46 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
-[doc/synthesis.rst](doc/synthesis.rst). The full-length ingress run (`target_ingress`) hit the runner's 900 s
-wall-clock limit on a loaded machine, so its figure here is the short run's.
-No layout (`make pnr`) has been run.
+[doc/synthesis.rst](doc/synthesis.rst). The figures of `make test` come from
+its short runs at 1,024 cells. The full-length runs of `make targets` were not
+repeated after the link memory was banked and the windows gained tracked
+lists, and the full-size runs of targets 1, 2 and 5 (65,536 cells, 1,000,000
+cycles) have not been made. No layout (`make pnr`) has been run.
 
 ## Known issues
 
