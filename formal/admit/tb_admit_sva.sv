@@ -273,6 +273,23 @@ module tb_admit_sva;
     end
   end
 
+  // each queue's tracked list: its bottom entry is the head whenever the list
+  // holds every eligible cell of the queue, and its first cells are not reused
+  logic [          6:0] tracked_bottom_cells[64];
+  logic [NUM_CELLS-1:0] tracked_held        [64];
+
+  for (genvar queue = 0; queue < 64; queue++) begin : g_tracked
+    always_comb begin
+      int count;
+      count = int'(u_occupancy.g_windows.g_queue[queue].track_count_reg);
+      tracked_bottom_cells[queue] = (count == 0) ? '0 :
+          u_occupancy.g_windows.g_queue[queue].track_reg[(count-1)*(CW+7)+CW+:7];
+      tracked_held[queue] = '0;
+      for (int entry = 0; entry < count; entry++)
+      tracked_held[queue][u_occupancy.g_windows.g_queue[queue].track_reg[entry*(CW+7)+:CW]] = 1'b1;
+    end
+  end
+
   function automatic int field(input logic [64*NW-1:0] bus, input int queue);
     return int'(bus[queue*NW+:NW]);
   endfunction
@@ -290,9 +307,11 @@ module tb_admit_sva;
   function automatic logic [NUM_CELLS-1:0] window_cells_held();
     logic [NUM_CELLS-1:0] held;
     held = '0;
-    for (int queue = 0; queue < 64; queue++)
-    for (int entry = 0; entry < int'(occ_window_count[queue*5+:5]); entry++)
-    held[occ_window_first[(queue*16+entry)*CW+:CW]] = 1'b1;
+    for (int queue = 0; queue < 64; queue++) begin
+      for (int entry = 0; entry < int'(occ_window_count[queue*5+:5]); entry++)
+      held[occ_window_first[(queue*16+entry)*CW+:CW]] = 1'b1;
+      held = held | tracked_held[queue];
+    end
     return held;
   endfunction
 
@@ -390,17 +409,21 @@ module tb_admit_sva;
     lm_head_valid = '0;
     lm_head_cells = '0;
     for (int queue = 0; queue < QUEUES_USED; queue++) begin
-      int outside;
-      outside = field(u_sva.outside, queue);
+      int untracked;
+      untracked = field(occ_queue_elig, queue)
+          - int'(u_occupancy.track_sum[queue*`SBM_TRACK_SUM_W+:`SBM_TRACK_SUM_W]);
       if (u_sva.named_left[queue*5+:5] == '0 && !u_sva.surplus_last[queue] && $urandom_range(
               7
           ) != 0) begin
         if (u_sva.head_in_window[queue]) begin
           lm_head_valid[queue] = 1'b1;
           lm_head_cells[queue*7+:7] = u_sva.bottom_cells[queue*7+:7];
-        end else if (outside > 0) begin
+        end else if (u_occupancy.head_tracked[queue]) begin
           lm_head_valid[queue] = 1'b1;
-          lm_head_cells[queue*7+:7] = 7'(pick(1, outside > 72 ? 72 : outside));
+          lm_head_cells[queue*7+:7] = tracked_bottom_cells[queue];
+        end else if (untracked > 0) begin
+          lm_head_valid[queue] = 1'b1;
+          lm_head_cells[queue*7+:7] = 7'(pick(1, untracked > 72 ? 72 : untracked));
         end
       end
     end
