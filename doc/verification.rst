@@ -463,9 +463,9 @@ Known weaknesses
 * The push-out engine uses lane 0 only, so claims served on four queues at
   once and four eviction events in one cycle (DR-6, DR-7) are not reached.
   ``four_queue_claims`` and ``line_rate_64`` fail on it.
-* A queue that takes no commits keeps at most 16 packets in its window,
-  because the window is never refilled from below. Once they are claimed,
-  each claim on the queue goes beyond the window and holds every later claim
-  until its report, so the other arrivals are dropped by policy. The rates
-  that ``hot_queue_129`` and ``hot_queue_64`` require cannot be reached in
-  that scenario even by an engine with four lanes.
+* A queue that takes no commits can name at most its 32 tracked packets,
+  because the window is refilled only from the tracked list. Once they are
+  claimed, each claim on the queue goes beyond the window and holds every
+  later claim until its report, so the other arrivals are dropped by policy.
+  The rates that ``hot_queue_129`` and ``hot_queue_64`` require cannot be
+  reached in that scenario even by an engine with four lanes.
