@@ -241,7 +241,7 @@ run_table() {
 }
 
 mode=${1:-all}
-mkdir -p "$OUT"
+[ "$mode" = names ] || mkdir -p "$OUT"
 
 case "$mode" in
   all | model | unit | list)
@@ -261,8 +261,8 @@ case "$mode" in
     ;;
   run)
     [ "$#" -ge 2 ] || die "usage: $0 run NAME [SEED]"
-    collect all >"$OUT/runs_all.tsv"
-    row=$(awk -F '\t' -v name="$2" '$1 == name' "$OUT/runs_all.tsv" | head -n 1)
+    # kept off disk, as concurrent runs share the build folder
+    row=$(collect all | awk -F '\t' -v name="$2" '$1 == name && !found { print; found = 1 }')
     [ -n "$row" ] || die "no test named $2 (see: $0 names)"
     IFS=$'\t' read -r name kind seed args <<<"$row"
     [ -n "${3:-}" ] && seed=$3
