@@ -828,6 +828,97 @@ module tb_admit;
     expect_int(free_cells(), 998, "straddler surplus in the free count");
   endtask
 
+  // starts requested while the straddler rule of occupancy holds
+  int straddler_starts = 0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      for (int p = 0; p < 8; p++)
+      if (start_req[p] && u_occupancy.straddler_oldest[p*8+int'(start_class[p*3+:3])])
+        straddler_starts++;
+    end
+  end
+
+  task automatic show_heads(input int queue, input int first[$], input int cells[$]);
+    head_first[queue] = first;
+    head_size[queue]  = cells;
+    refresh_heads();
+  endtask
+
+  // The claim of test_beyond_window, with a one-cell packet committed above the region and, when
+  // under is set, another one under the straddler. The link memory shows the head past the
+  // straddler from the cycle its report is registered, one cycle before the report reaches the
+  // counts.
+  task automatic straddler_case(input bit under);
+    int low;
+    int head;
+    int one_cell[18];
+    int above;
+    int t;
+    int e;
+    int seen;
+    reset_all();
+    if (under) fill(8, 1, low);
+    fill(8, 10, head);
+    for (int k = 0; k < 18; k++) fill(8, 1, one_cell[k]);
+    set_resv(7, 125);
+    idle(2);
+    stage(0, 0, 0, 26);
+    t = now();
+    send(t);
+    expect_verdict(t, 0, PUSHOUT, 1, 0);
+    expect_claim(t, 0, 1, 0, 16, 10, one_cell[17], under ? 20 : 19);
+    expect_int(below_cells(8), under ? 3 : 2, "cells below the region");
+
+    // admitted once the reservation is released
+    set_resv(7, 0);
+    fill(8, 1, above);
+    idle(1);
+    expect_int(qelig(8), under ? 4 : 3, "eligible cells with the packet above the region");
+
+    // the walk: named packets, the beyond part from the top, the straddler last
+    e = now();
+    for (int k = 0; k < 16; k++) report(e + k, k % 4, 8, 0, 0, 0);
+    report(e + 16, 0, 8, 1, 1, 0);
+    report(e + 17, 0, 8, 1, 1, 0);
+    e = e + 18;
+    if (under) show_heads(8, {low, head, above}, {1, 10, 1});
+    else show_heads(8, {head, above}, {10, 1});
+    report(e, 1, 8, 1, 8, 2);
+    if (under) show_heads(8, {low, above}, {1, 1});
+    else show_heads(8, {above}, {1});
+
+    // the straddler is still the oldest eligible packet unless one lies under it
+    seen = straddler_starts;
+    expect_int(beyond_cells(8), 8, "straddler report not yet in the counts");
+    expect_int(below_cells(8), under ? 3 : 2, "cells below before the surplus");
+    request(e + 1, 1, 0);
+    if (under) begin
+      expect_start(e + 1, 1, 1, "packet under the straddler starts");
+      expect_int(straddler_starts, seen, "straddler rule off with a packet under the straddler");
+      show_heads(8, {above}, {1});
+    end else begin
+      expect_start(e + 1, 1, 0, "start behind a reported straddler answers empty");
+      expect_int(straddler_starts, seen + 1, "straddler rule reached");
+    end
+
+    // the region has closed, and the packet above starts
+    expect_int(beyond_cells(8), 0, "region closed");
+    expect_int(qelig(8), 1, "only the packet above is eligible");
+    request(e + 2, 1, 0);
+    expect_start(e + 2, 1, 1, "packet above the region starts");
+    expect_int(qelig(8), 0, "queue drained");
+    expect_int(qlen(8), 0, "queue length drained");
+  endtask
+
+  task automatic test_straddler_start();
+    int seen = straddler_starts;
+    $display("test: starts in the cycle a straddler's report is registered");
+    straddler_case(1'b0);
+    straddler_case(1'b1);
+    check(straddler_starts > seen, "a start met the straddler rule");
+    $display("straddler: %0d starts met the straddler rule", straddler_starts - seen);
+  endtask
+
   // a commit counts from the second cycle after it
   task automatic test_commit_timing();
     int first;
@@ -917,6 +1008,7 @@ module tb_admit;
     int state;  // 0 eligible, 1 named, 2 started, 3 in a claimed region
     int uncovered;  // cells left eligible by a beyond part
     int reported;  // cycle of its eviction report, -1 before
+    int tracked;  // in the reference tracked list
   } packet_t;
 
   typedef struct {
@@ -957,6 +1049,10 @@ module tb_admit;
   int reports_sent = 0;
   int named_reports = 0;
   int named_head_waits = 0;
+  int straddler_empty = 0;
+  int tracked_starts = 0;
+  int tracked_below = 0;
+  int tracked_falloffs = 0;
 
   function automatic int new_cell();
     while (cell_used[cell_next]) cell_next = (cell_next + 1) % NUM_CELLS;
@@ -1000,6 +1096,29 @@ module tb_admit;
       if (packets[queue][k].state == 3) below += packets[queue][k].uncovered;
     end
     return 1'b0;
+  endfunction
+
+  // A straddler reported in cycle x - 1 is still the oldest eligible packet of decision cycle x
+  // when nothing eligible lies under it, though the link memory may show the head past it.
+  function automatic bit straddler_oldest(input int queue, input int x);
+    for (int k = 0; k < packets[queue].size(); k++) begin
+      if (packets[queue][k].state == 0) return 1'b0;
+      if (packets[queue][k].state == 3 && packets[queue][k].uncovered > 0)
+        return packets[queue][k].reported == x - 1;
+    end
+    return 1'b0;
+  endfunction
+
+  // reference tracked lists, in commit order like the packet lists
+  function automatic int tracked_count(input int queue);
+    automatic int count = 0;
+    foreach (packets[queue][k]) if (packets[queue][k].tracked) count++;
+    return count;
+  endfunction
+
+  function automatic int tracked_bottom(input int queue);
+    foreach (packets[queue][k]) if (packets[queue][k].tracked) return k;
+    return -1;
   endfunction
 
   task automatic retire_reported(input int x);
@@ -1048,6 +1167,22 @@ module tb_admit;
       beyond_before[q] = state[base+3];
     end
 
+    // windows against the top of the reference tracked lists
+    for (int q = 0; q < 64; q++) begin
+      automatic int count = tracked_count(q);
+      automatic int entry = 0;
+      automatic bit same = wcount(q) == (count < `SBM_WINDOW_PACKETS ? count : `SBM_WINDOW_PACKETS);
+      for (int k = packets[q].size() - 1; k >= 0 && entry < wcount(q); k--) begin
+        if (!packets[q][k].tracked) continue;
+        if (int'(window_first[(q*16+entry)*CW+:CW]) != packets[q][k].first ||
+            int'(window_cells[(q*16+entry)*7+:7]) != packets[q][k].cells)
+          same = 1'b0;
+        entry++;
+      end
+      check(same, $sformatf(
+            "cycle %0d queue %0d window is the top of its %0d tracked packets", x, q, count));
+    end
+
     // starts of the cycle, by the contract
     for (int p = 0; p < 8; p++) begin
       automatic int q = p * 8 + int'(start_class[p*3+:3]);
@@ -1055,20 +1190,34 @@ module tb_admit;
       automatic int head = int'(head_cells[q*7+:7]);
       automatic bit shown = head_valid[q] && !head_named(q);
       automatic bit below = state[base+3] == 0 || head <= state[base+36];
-      automatic bit may = state[base+1] > 0 && shown && below;
-      automatic bit none = state[base+1] == 0 || (shown && !below);
+      automatic bit straddler = straddler_oldest(q, x);
+      automatic bit may = state[base+1] > 0 && shown && below && !straddler;
+      automatic bit none = state[base+1] == 0 || straddler || (shown && !below);
       if (start_req[p]) begin
         expect_int(int'(start_grant[p]), int'(may), $sformatf("start grant port %0d", p));
         expect_int(int'(start_empty[p]), int'(none), $sformatf("start empty port %0d", p));
         if (state[base+1] > 0 && head_valid[q] && !shown) named_head_waits++;
+        if (straddler) straddler_empty++;
       end
       if (start_req[p] && may) begin
-        automatic int window_sum = 0;
-        for (int e = 0; e < state[base+2]; e++) window_sum += state[base+5+2*e];
+        // a tracked packet leaves from the bottom of its list, and from the window when the list
+        // is no longer than the window
+        automatic int k = head_index(q);
+        automatic bit tracked = k >= 0 && packets[q][k].tracked != 0;
+        automatic bit in_window = tracked && tracked_count(q) <= `SBM_WINDOW_PACKETS;
+        expect_int(int'(occ_start_window[p]), int'(in_window), $sformatf(
+                   "cycle %0d port %0d start of the bottom window entry", x, p));
+        if (tracked) begin
+          check(tracked_bottom(q) == k, $sformatf(
+                "cycle %0d queue %0d started packet is the bottom tracked entry", x, q));
+          packets[q][k].tracked = 0;
+          tracked_starts++;
+          if (!in_window) tracked_below++;
+        end
         state[base+0] -= head;
         state[base+1] -= head;
         if (state[base+3] > 0) state[base+36] -= head;
-        if (state[base+2] > 0 && window_sum == state[base+1] + head) begin
+        if (in_window) begin
           for (int e = 0; e < 15; e++) begin
             state[base+4+2*e] = state[base+6+2*e];
             state[base+5+2*e] = state[base+7+2*e];
@@ -1126,7 +1275,8 @@ module tb_admit;
               check(k >= 0 && packets[q][k].state == 0, $sformatf(
                     "%s class %0d named packet %0d is eligible", what, c, e));
               if (k >= 0) begin
-                packets[q][k].state = 1;
+                packets[q][k].state   = 1;
+                packets[q][k].tracked = 0;
                 reports.push_back('{due, q, 0, 0, 0, packets[q][k].first});
                 due++;
               end
@@ -1136,6 +1286,8 @@ module tb_admit;
           if (result[claim+2] > 0) begin
             // the beyond part: whole packets from the newest eligible one down
             automatic int rest = result[claim+2];
+            // the tracked list empties, its packets lie in or under the new region
+            foreach (packets[q][k]) packets[q][k].tracked = 0;
             for (int k = packets[q].size() - 1; k >= 0 && rest > 0; k--) begin
               if (packets[q][k].state == 0 && packets[q][k].committed <= x - 2) begin
                 automatic int covered = packets[q][k].cells < rest ? packets[q][k].cells : rest;
@@ -1177,6 +1329,22 @@ module tb_admit;
         expect_int(int'(dec_region_cells[q*7+:7]), state[base+3], {what, " new region"});
         expect_int(int'(dec_queue_elig[q*NW+:NW]), state[base+36], {what, " cells below"});
       end else expect_int(beyond_before[q], state[base+3], {what, " region"});
+    end
+
+    // the commits of cycle x - 1 go on top, and a full list drops its bottom entries
+    for (int q = 0; q < 64; q++) begin
+      automatic int count = 0;
+      foreach (packets[q][k]) begin
+        if (packets[q][k].committed == x - 1) packets[q][k].tracked = 1;
+        if (packets[q][k].tracked) count++;
+      end
+      foreach (packets[q][k]) begin
+        if (count > `SBM_WINDOW_TRACK && packets[q][k].tracked) begin
+          packets[q][k].tracked = 0;
+          count--;
+          tracked_falloffs++;
+        end
+      end
     end
   endtask
 
@@ -1244,7 +1412,7 @@ module tb_admit;
         append_queue[i*6+:6] = 6'(packet.queue);
         append_length[i*14+:14] = 14'(packet.length);
         append_cell0[i*CW+:CW] = CW'(first);
-        packets[packet.queue].push_back('{first, cells, x, 0, cells, -1});
+        packets[packet.queue].push_back('{first, cells, x, 0, cells, -1, 0});
       end
     end
 
@@ -1338,10 +1506,15 @@ module tb_admit;
     $display(
         "random: %0d starts, %0d empty answers, %0d reports (%0d named), %0d waits on a named head",
         starts_granted, starts_empty, reports_sent, named_reports, named_head_waits);
+    $display("random: %0d starts of tracked packets (%0d below the window), %0d fall-offs, %0d %s",
+             tracked_starts, tracked_below, tracked_falloffs, straddler_empty,
+             "empty answers behind a reported straddler");
     check(decided > 1000 && pushouts > 100 && beyond_decisions > 0,
           "random traffic reaches push-outs and beyond claims");
     check(named_reports > 100 && named_head_waits > 0,
           "random traffic reaches named reports and named heads");
+    check(tracked_below > 0 && tracked_falloffs > 0,
+          "random traffic reaches starts below the window and fall-offs from the tracked lists");
   endtask
 
   initial begin
@@ -1350,6 +1523,7 @@ module tb_admit;
     test_equal_ports();
     test_start_and_claim();
     test_beyond_window();
+    test_straddler_start();
     test_commit_timing();
     test_threshold();
     test_random(3000);
