@@ -249,7 +249,11 @@ Testbench            What it checks
                      a full tracked list, fall-off from the list, refills and refilled claims.
 ``tb_admit``         The same two units in both builds, driven by the same stimulus, against
                      the model's decision function: directed cases and random traffic with
-                     named and beyond reports and waits on a named head.
+                     named and beyond reports and waits on a named head. The testbench keeps
+                     its own tracked lists and checks every window against them. A directed
+                     case starts a queue in the cycle a straddler's report is registered with
+                     nothing eligible under it, and fails unless that start is answered empty
+                     and the case was reached.
 ``tb_free_cells``    Free-cell manager against a cell scoreboard: every free cell in exactly one
                      place, the exact ``fc_free_cells``, frees meeting the pop of their chunk,
                      allocation of every cell after a full free, at 256, 1,024 and 4,096
