@@ -24,6 +24,12 @@ int lane_claims_of_queue[NUM_QUEUES];
 int lane_evictions_of_queue[NUM_QUEUES];
 int lane_four_victims = 0;
 int lane_last_beat_cycle[NUM_PORTS];
+int lane_evict_cycle[int];
+int lane_distinct_at[4];
+int lane_distinct_max = 0;
+int lane_distinct_four = 0;
+bit [3:0] lane_victim_mask_at[4];
+int lane_outstanding_at[4][4];
 
 function automatic void lane_clear();
   lane_window_cycles = 0;
@@ -31,6 +37,8 @@ function automatic void lane_clear();
   lane_window_evictions = 0;
   lane_events_max = 0;
   lane_four_victims = 0;
+  lane_distinct_max = 0;
+  lane_distinct_four = 0;
   for (int k = 0; k <= NUM_PIPES; k++) lane_events_histogram[k] = 0;
   for (int k = 0; k < NUM_PIPES; k++) lane_used[k] = 0;
   for (int q = 0; q < NUM_QUEUES; q++) begin
@@ -70,6 +78,7 @@ always @(negedge clk) begin
       end
     end
     if (victims == NUM_PIPES) lane_four_victims++;
+    for (int j = 0; j < 4; j++) lane_outstanding_at[(cycle+1)%4][j] = lane_outstanding(j * 8);
 
     for (int j = 0; j < NUM_PORTS; j++)
     if (m_deq_valid[j] && m_deq_ready[j] && m_deq_last[j]) lane_last_beat_cycle[j] = cycle + 1;
@@ -91,6 +100,35 @@ always @(negedge clk) begin
         end
       end
     end
+  end
+end
+
+// events of a cycle by queue, and the cycle each packet was evicted
+always @(negedge clk) begin
+  if (!rst_n) begin
+    for (int k = 0; k < 4; k++) begin
+      lane_distinct_at[k] = 0;
+      lane_victim_mask_at[k] = 0;
+    end
+  end else begin
+    automatic bit queue_seen[NUM_QUEUES];
+    automatic int distinct = 0;
+    automatic bit [3:0] victims = 0;
+    for (int q = 0; q < NUM_QUEUES; q++) queue_seen[q] = 0;
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      if (m_evict_valid[k]) begin
+        automatic int queue = m_evict_queue[k*6+:6];
+        automatic int first = m_evict_cell[k*CELL_W+:CELL_W];
+        if (cell_state[first] == CELL_QUEUED) lane_evict_cycle[cell_owner[first]] = cycle + 1;
+        if (!queue_seen[queue]) distinct++;
+        queue_seen[queue] = 1;
+        if (queue % 8 == 0 && queue < 32) victims[queue/8] = 1;
+      end
+    end
+    lane_distinct_at[(cycle+1)%4] = distinct;
+    lane_victim_mask_at[(cycle+1)%4] = victims;
+    if (distinct > lane_distinct_max) lane_distinct_max = distinct;
+    if (distinct == NUM_PIPES) lane_distinct_four++;
   end
 end
 
@@ -395,12 +433,19 @@ endtask
 task automatic test_four_queue_claims();
   int sizes[2] = '{8, 1};
   int best = 0;
+  int best_queues = 0;
   int four_victims = 0;
+  int four_queues = 0;
   if (!need_cells(1024)) return;
   foreach (sizes[variant]) begin
     int first = next_packet_id;
+    int burst;
+    int last_verdict = 0;
+    int first_event = -1;
+    int last_event = -1;
     lane_four_victims_fill(sizes[variant]);
     lane_clear();
+    burst = next_packet_id;
     lane_four_victims_burst(sizes[variant], 12);
     wait_ingress_idle();
     lane_wait_evictions("four queues");
@@ -411,15 +456,39 @@ task automatic test_four_queue_claims();
       check(lane_claims_of_queue[j*8] == 12 && lane_evictions_of_queue[j*8] == 12, $sformatf(
             "four queues %0d-cell: queue %0d had %0d claims and %0d evictions, expected 12", sizes[variant],
             j * 8, lane_claims_of_queue[j*8], lane_evictions_of_queue[j*8]));
-    $display("four queues %0d-cell: %0d cycles with push-outs on four victim ports, events per cycle: one %0d, two %0d, three %0d, four %0d",
+    for (int id = burst; id < next_packet_id; id++)
+      if (packets[id].verdict_cycle > last_verdict) last_verdict = packets[id].verdict_cycle;
+    for (int j = 0; j < 4; j++) begin
+      for (int id = first; id < burst; id++) begin
+        if (packets[id].queue == j * 8 && lane_evict_cycle.exists(id)) begin
+          if (first_event < 0 || lane_evict_cycle[id] < first_event) first_event = lane_evict_cycle[id];
+          if (lane_evict_cycle[id] > last_event) last_event = lane_evict_cycle[id];
+        end
+      end
+    end
+    $display("four queues %0d-cell: %0d cycles with push-outs on four victim ports, events per cycle: one %0d, two %0d, three %0d, four %0d, %0d cycles with events of four queues, lanes used %0b%0b%0b%0b",
              sizes[variant], lane_four_victims, lane_events_histogram[1], lane_events_histogram[2],
-             lane_events_histogram[3], lane_events_histogram[4]);
+             lane_events_histogram[3], lane_events_histogram[4], lane_distinct_four, lane_used[3],
+             lane_used[2], lane_used[1], lane_used[0]);
+    $display("four queues %0d-cell: 48 claims, events from cycle %0d to %0d, last verdict in %0d",
+             sizes[variant], first_event, last_event, last_verdict);
+
+    // the claims of the four queues are served at once when one cycle carries events of all four
+    check(lane_used[0] && lane_used[1] && lane_used[2] && lane_used[3], $sformatf(
+          "four queues %0d-cell: lanes used %0b%0b%0b%0b, expected all four", sizes[variant],
+          lane_used[3], lane_used[2], lane_used[1], lane_used[0]));
+    check(lane_distinct_four > 0, $sformatf(
+          "four queues %0d-cell: no cycle with events of the four claimed queues, at most %0d",
+          sizes[variant], lane_distinct_max));
     if (lane_events_max > best) best = lane_events_max;
+    if (lane_distinct_max > best_queues) best_queues = lane_distinct_max;
     four_victims += lane_four_victims;
+    four_queues += lane_distinct_four;
     drain();
     check_all_free($sformatf("four queues %0d-cell", sizes[variant]));
   end
-  $display("RATIO four_queue_claims %0d evictions at most in one cycle, required 4", best);
+  $display("RATIO four_queue_claims %0d evictions at most in one cycle on %0d queues, %0d cycles with events of four queues, required 4",
+           best, best_queues, four_queues);
   check(four_victims > 0, "four queues: no cycle with push-outs on four victim ports");
   check(best == NUM_PIPES, $sformatf(
         "four queues: at most %0d evictions in one cycle, never four on the four lanes", best));
@@ -595,29 +664,46 @@ task automatic test_reset_lanes();
   if (!need_cells(1024)) return;
   for (int round = 0; round < 3; round++) begin
     bit reached = 0;
+    bit fallback = 0;
+    int found = 0;
     int stop;
     int pushouts_before;
     lane_four_victims_fill(round == 1 ? 1 : 8);
     lane_clear();
     lane_four_victims_burst(round == 1 ? 1 : 8, 12);
 
-    // claims outstanding on all four victim queues, an event in this cycle
+    // Four walks are under way, as far as the ports show, in a cycle that carries events of the
+    // four victim queues while each of them still has claims to evict. Round 0 resets at the
+    // first such cycle and later rounds further in, but never after a queue is down to its last
+    // two claims, and then a cycle with events and claims on all four queues is taken instead.
     stop = cycle + 2000;
-    while (cycle < stop && !reached) begin
+    while (cycle < stop && !reached && !fallback) begin
       int busy = 0;
+      int least = 1 << 30;
+      int slot;
       @(negedge clk);
-      for (int j = 0; j < 4; j++) if (lane_outstanding(j * 8) > 0) busy++;
-      if (busy == 4 && lane_events_at[cycle%4] != 0 &&
-          sbm_model_count(COUNT_PENDING_EVICTIONS) > lane_recent_events())
-        if (lane_evictions_of_queue[0] + lane_evictions_of_queue[8] + lane_evictions_of_queue[16] +
-            lane_evictions_of_queue[24] >= 2 * round)
-          reached = 1;
+      slot = cycle % 4;
+      for (int j = 0; j < 4; j++) begin
+        if (lane_outstanding_at[slot][j] > 0) busy++;
+        if (lane_outstanding_at[slot][j] < least) least = lane_outstanding_at[slot][j];
+      end
+      if (busy == 4 && lane_victim_mask_at[slot] == 4'hF) begin
+        if (found++ >= round || least <= 2) reached = 1;
+      end else if (busy == 4 && lane_events_at[slot] != 0 && least <= 2) begin
+        fallback = 1;
+      end
+      if (reached || fallback)
+        $display("[%0d] reset lanes round %0d: events of %0d queues (victim queues %b) in cycle %0d, claims left %0d/%0d/%0d/%0d, lanes used %0b%0b%0b%0b",
+                 cycle, round, lane_distinct_at[slot], lane_victim_mask_at[slot], cycle,
+                 lane_outstanding_at[slot][0], lane_outstanding_at[slot][1],
+                 lane_outstanding_at[slot][2], lane_outstanding_at[slot][3], lane_used[3],
+                 lane_used[2], lane_used[1], lane_used[0]);
     end
-    check(reached, $sformatf("reset lanes round %0d: claims on four queues never in flight together",
-                             round));
-    $display("[%0d] reset lanes round %0d: outstanding claims %0d/%0d/%0d/%0d, lanes used %0b%0b%0b%0b",
-             cycle, round, lane_outstanding(0), lane_outstanding(8), lane_outstanding(16),
-             lane_outstanding(24), lane_used[3], lane_used[2], lane_used[1], lane_used[0]);
+    check(reached || fallback, $sformatf(
+          "reset lanes round %0d: claims on four queues never in flight together", round));
+    check(reached, $sformatf(
+          "reset lanes round %0d: no cycle with events of the four victim queues while all four had claims left, at most %0d queues in one cycle",
+          round, lane_distinct_max));
     lane_reset_and_check($sformatf("reset lanes round %0d", round));
 
     // traffic again, with push-out
@@ -632,10 +718,440 @@ task automatic test_reset_lanes();
   end
 endtask
 
+// The class 0 queue of each of ports 0 to 3 is claimed down to its head by four arrivals of one
+// cycle while requests for those queues are made before, with or after the claims. Variants:
+// three 4-cell packets named, one 10-cell packet named, a 10-cell head under 20 one-cell packets
+// taken beyond the window whole, and the same head left as the straddler. The surplus of an
+// earlier arrival of the cycle, at most 7 cells of a class 1 packet, may lower a deficit, and
+// the arrival sizes allow for it.
+task automatic walk_meets_fill(int variant, int port, output int head);
+  int used;
+  head = next_packet_id;
+  case (variant)
+    0: begin
+      fill_queue(port, 0, 12, 4);
+      used = 12;
+    end
+    1: begin
+      fill_queue(port, 0, 10, 10);
+      used = 10;
+    end
+    default: begin
+      fill_queue(port, 0, 10, 10);
+      fill_queue(port, 0, 20, 1);
+      used = 30;
+    end
+  endcase
+  fill_queue(port, 1, NUM_CELLS / 4 - used, 8);
+endtask
+
+task automatic test_walk_meets_dequeue();
+  int offsets[11] = '{-6, -3, -2, -1, 0, 1, 2, 3, 5, 8, 12};
+  int claim_cells[4] = '{20, 20, 40, 29};
+  string names[4] = '{"named", "single", "beyond", "straddler"};
+  int start_first[4];
+  int walk_pending[4];
+  int walk_waited[4];
+  int walk_before[4];
+  int wait_max = 0;
+  if (!need_cells(1024)) return;
+  foreach (names[v]) begin
+    start_first[v] = 0;
+    walk_pending[v] = 0;
+    walk_waited[v] = 0;
+    walk_before[v] = 0;
+  end
+  foreach (names[variant]) begin
+    foreach (offsets[o]) begin
+      int heads[4];
+      int first;
+      int decision;
+      int offset = offsets[o];
+      for (int p = 0; p < 4; p++) walk_meets_fill(variant, p, heads[p]);
+      lane_settle();
+      check(free_cell_count() == 0, $sformatf("walk meets dequeue: %0d cells left free",
+                                              free_cell_count()));
+      for (int p = 0; p < 4; p++)
+        check(queue_list[p*8].size() != 0 && queue_list[p*8][0].id == heads[p], $sformatf(
+              "walk meets dequeue: packet %0d is not the head of queue %0d", heads[p], p * 8));
+
+      // requests of the four class 0 queues against four claims of one cycle
+      first = next_packet_id;
+      if (offset <= 0) begin
+        for (int p = 0; p < 4; p++) directed_deq[p].push_back(0);
+        wait_cycles(-offset);
+        for (int p = 0; p < NUM_PIPES; p++) send(p, 4 + p, 7, claim_cells[variant] * 128);
+      end else begin
+        for (int p = 0; p < NUM_PIPES; p++) send(p, 4 + p, 7, claim_cells[variant] * 128);
+        wait_cycles(offset);
+        for (int p = 0; p < 4; p++) directed_deq[p].push_back(0);
+      end
+      for (int p = 0; p < 4; p++) wait_port_idle(p);
+      wait_ingress_idle();
+      lane_wait_evictions("walk meets dequeue");
+      check(same_cycle(first, 4), "walk meets dequeue: the four claims were not made in one cycle");
+      decision = packets[first].handshake_cycle + 2;
+      for (int k = 0; k < 4; k++)
+        check(packets[first+k].code == ADMIT_PUSHOUT, $sformatf(
+              "walk meets dequeue: arrival %0d got code %0d", first + k, packets[first+k].code));
+      $display("[%0d] walk meets dequeue %s, offset %0d: victims %0d/%0d, %0d/%0d, %0d/%0d, %0d/%0d",
+               cycle, names[variant], offset, packets[first].victim_port,
+               packets[first].victim_class, packets[first+1].victim_port,
+               packets[first+1].victim_class, packets[first+2].victim_port,
+               packets[first+2].victim_class, packets[first+3].victim_port,
+               packets[first+3].victim_class);
+
+      // the head either started before the claims or was evicted and never started
+      for (int p = 0; p < 4; p++) begin
+        int request = deq_request_cycle[p];
+        int start = deq_offer_cycle[p] - 2;
+        int response = deq_first_id[p];
+        sbm_packet head = packets[heads[p]];
+        string what = $sformatf("walk meets dequeue %s, offset %0d, port %0d", names[variant],
+                                offset, p);
+        check(queue_list[p*8].size() == 0, $sformatf(
+              "%s: %0d packets left in queue %0d, the oldest %0d of %0d cells committed in %0d",
+              what, queue_list[p*8].size(), p * 8, queue_list[p*8].size() ? queue_list[p*8][0].id :
+              0, queue_list[p*8].size() ? queue_list[p*8][0].cells : 0,
+              queue_list[p*8].size() ? queue_list[p*8][0].commit_cycle : 0));
+        if (response == heads[p]) begin
+          $display("[%0d] %s: request %0d, start %0d, claims %0d, head started", cycle, what,
+                   request, start, decision);
+          start_first[variant]++;
+          check(start <= decision, $sformatf("%s: head started in %0d after the claims of %0d",
+                                             what, start, decision));
+          check(head.state == PKT_STARTED && !lane_evict_cycle.exists(head.id), $sformatf(
+                "%s: started head %0d in state %0d", what, head.id, head.state));
+        end else begin
+          int evicted = lane_evict_cycle.exists(head.id) ? lane_evict_cycle[head.id] : -1;
+          check(response == -1, $sformatf("%s: response %0d, expected empty", what, response));
+          check(start > decision, $sformatf(
+                "%s: start in %0d with the claims of %0d, and the head did not start", what, start,
+                decision));
+          expect_state(head.id, PKT_EVICTED, what);
+          check(evicted > decision + 2, $sformatf("%s: head evicted in %0d, claim verdicts in %0d",
+                                                  what, evicted, decision + 2));
+          if (evicted >= 0 && request <= evicted) begin
+            walk_pending[variant]++;
+            if (start + 2 >= evicted) walk_waited[variant]++;
+            else walk_before[variant]++;
+            if (start - request > wait_max) wait_max = start - request;
+          end
+          $display("[%0d] %s: request %0d, start %0d, claims %0d, head evicted %0d", cycle, what,
+                   request, start, decision, evicted);
+        end
+      end
+      drain();
+      check_all_free($sformatf("walk meets dequeue %s offset %0d", names[variant], offset));
+    end
+  end
+
+  foreach (names[v]) begin
+    $display("walk meets dequeue %s: %0d heads started ahead of the claims, %0d evicted with the request pending (%0d starts after the head's event, %0d before it)",
+             names[v], start_first[v], walk_pending[v], walk_waited[v], walk_before[v]);
+    check(start_first[v] > 0, $sformatf("walk meets dequeue %s: no head started ahead of its claim",
+                                        names[v]));
+    check(walk_pending[v] > 0, $sformatf(
+          "walk meets dequeue %s: no walk reached a head with its request pending", names[v]));
+  end
+  $display("RATIO walk_meets_dequeue_start_wait %0d cycles at most from a request to its start behind a walk",
+           wait_max);
+endtask
+
+// Claims seen from the ports: each decision's take on a queue is the fall of len(q) not
+// explained by starts, admissions and straddler surplus, and the events of a queue pay its
+// claims in decision order. A straddler is found where the beyond count falls by less than
+// the cells of the events that ended it.
+bit lr_on = 0;
+bit lr_measure = 0;
+int lr_len[NUM_QUEUES];
+int lr_beyond[NUM_QUEUES];
+int lr_next_id[8];
+int lr_event_cycle[8];
+int lr_event_queue[8][$];
+int lr_event_cells[8][$];
+int lr_claim_verdict[NUM_QUEUES][$];
+int lr_claim_left[NUM_QUEUES][$];
+int lr_claims = 0;
+int lr_claims_done = 0;
+longint lr_latency_sum = 0;
+int lr_latency_max = 0;
+int lr_latency_queue = -1;
+int lr_latency_verdict = -1;
+int lr_errors = 0;
+int lr_ambiguous = 0;
+int lr_skipped = 0;
+int lr_straddlers = 0;
+longint lr_cycles = 0;
+int lr_histogram[NUM_PIPES+1];
+int lr_four_queues = 0;
+int lr_four_victim_queues = 0;
+int lr_latency_over[4];
+
+function automatic void lr_error(string message);
+  lr_errors++;
+  if (lr_errors <= 5) $display("[%0d] lanes random: %s", cycle, message);
+endfunction
+
+function automatic void lr_start();
+  for (int q = 0; q < NUM_QUEUES; q++) begin
+    lr_len[q] = sbm_model_queue_len(q);
+    lr_beyond[q] = sbm_model_queue_beyond(q);
+    lr_claim_verdict[q].delete();
+    lr_claim_left[q].delete();
+  end
+  for (int k = 0; k < 8; k++) begin
+    lr_next_id[k] = next_packet_id;
+    lr_event_cycle[k] = -1;
+    lr_event_queue[k].delete();
+    lr_event_cells[k].delete();
+  end
+  lr_on = 1;
+endfunction
+
+// straddler surplus of the events of one queue whose reports lowered its beyond count by fall
+function automatic int lr_surplus(int slot, int queue, int fall);
+  int cells[$];
+  int best = -1;
+  int choices = 0;
+  for (int i = 0; i < lr_event_queue[slot].size(); i++) if (lr_event_queue[slot][i] == queue)
+    cells.push_back(lr_event_cells[slot][i]);
+  for (int mask = 1; mask < (1 << cells.size()); mask++) begin
+    int sum = 0;
+    int largest = 0;
+    foreach (cells[i]) if (mask[i]) begin
+      sum += cells[i];
+      if (cells[i] > largest) largest = cells[i];
+    end
+    if (sum >= fall && sum - fall < largest) begin
+      if (best >= 0 && best != sum - fall) lr_ambiguous++;
+      if (best < 0 || sum - fall < best) best = sum - fall;
+      choices++;
+    end
+  end
+  if (best < 0) begin
+    lr_error($sformatf("queue %0d beyond count fell by %0d, no event of cycle %0d covers it",
+                       queue, fall, lr_event_cycle[slot]));
+    return 0;
+  end
+  return best;
+endfunction
+
+always @(negedge clk) begin
+  if (!rst_n) begin
+    lr_on = 0;
+  end else if (lr_on) begin
+    automatic int next = (cycle + 1) % 8;
+    automatic int slot = (cycle - 3 + 8) % 8;
+    automatic int decision = cycle - 2;
+    automatic int start_cells[NUM_QUEUES];
+    automatic int admitted[NUM_QUEUES];
+    automatic int distinct = 0;
+    automatic int events = 0;
+    automatic int victims = 0;
+    automatic bit seen[NUM_QUEUES];
+
+    // events that the next rising edge samples
+    lr_event_cycle[next] = cycle + 1;
+    lr_event_queue[next].delete();
+    lr_event_cells[next].delete();
+    for (int q = 0; q < NUM_QUEUES; q++) seen[q] = 0;
+    for (int k = 0; k < NUM_PIPES; k++) begin
+      if (m_evict_valid[k]) begin
+        automatic int queue = m_evict_queue[k*6+:6];
+        lr_event_queue[next].push_back(queue);
+        lr_event_cells[next].push_back(m_evict_cells[k*7+:7]);
+        events++;
+        if (!seen[queue]) distinct++;
+        seen[queue] = 1;
+      end
+    end
+    for (int q = 0; q < NUM_QUEUES; q++) seen[q] = 0;
+    for (int p = 0; p < NUM_PIPES; p++) begin
+      if (m_verdict_valid[p] && m_verdict_code[p*3+:3] == ADMIT_PUSHOUT) begin
+        automatic int queue = m_verdict_victim_port[p*3+:3] * 8 + m_verdict_victim_class[p*3+:3];
+        if (!seen[queue]) victims++;
+        seen[queue] = 1;
+      end
+    end
+    if (lr_measure) begin
+      lr_cycles++;
+      lr_histogram[events]++;
+      if (distinct == NUM_PIPES) lr_four_queues++;
+      if (victims == NUM_PIPES) lr_four_victim_queues++;
+    end
+
+    // decision cycle cycle - 2, whose verdicts and first beats were sampled in this cycle
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      start_cells[q] = 0;
+      admitted[q] = 0;
+    end
+    for (int j = 0; j < NUM_PORTS; j++)
+      if (deq_offer_cycle[j] == cycle && deq_first_id[j] > 0)
+        start_cells[j*8+deq_class_of[j]] += packets[deq_first_id[j]].cells;
+    for (int id = lr_next_id[(cycle-5+8)%8]; id < lr_next_id[(cycle-4+8)%8]; id++)
+      if (packets.exists(id) && (packets[id].code == ADMIT || packets[id].code == ADMIT_PUSHOUT))
+        admitted[packets[id].queue] += packets[id].cells;
+    lr_next_id[cycle%8] = next_packet_id;
+
+    if (sbm_model_cycle() != decision) begin
+      lr_skipped++;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        lr_len[q] = sbm_model_queue_len(q);
+        lr_beyond[q] = sbm_model_queue_beyond(q);
+      end
+    end else begin
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        automatic int len = sbm_model_queue_len(q);
+        automatic int beyond = sbm_model_queue_beyond(q);
+        automatic int surplus = 0;
+        automatic int paid = 0;
+        automatic int take;
+        if (lr_event_cycle[slot] == cycle - 3) begin
+          for (int i = 0; i < lr_event_queue[slot].size(); i++) if (lr_event_queue[slot][i] == q)
+            paid += lr_event_cells[slot][i];
+          if (beyond < lr_beyond[q]) begin
+            surplus = lr_surplus(slot, q, lr_beyond[q] - beyond);
+            if (surplus > 0) lr_straddlers++;
+          end
+        end
+        paid -= surplus;
+
+        // events of cycle - 3 pay the oldest claims of their queue
+        while (paid > 0 && lr_claim_left[q].size() != 0) begin
+          automatic int part = (paid < lr_claim_left[q][0]) ? paid : lr_claim_left[q][0];
+          lr_claim_left[q][0] -= part;
+          paid -= part;
+          if (lr_claim_left[q][0] == 0) begin
+            automatic int latency = cycle - 3 - lr_claim_verdict[q][0];
+            lr_claims_done++;
+            lr_latency_sum += latency;
+            if (latency > lr_latency_max) begin
+              lr_latency_max = latency;
+              lr_latency_queue = q;
+              lr_latency_verdict = lr_claim_verdict[q][0];
+            end
+            for (int k = 0; k < 4; k++) if (latency > (64 << (2 * k))) lr_latency_over[k]++;
+            void'(lr_claim_verdict[q].pop_front());
+            void'(lr_claim_left[q].pop_front());
+          end
+        end
+        if (paid > 0)
+          lr_error($sformatf("%0d evicted cells of queue %0d in cycle %0d pay no claim", paid, q,
+                             cycle - 3));
+
+        take = lr_len[q] - len - start_cells[q] + admitted[q] - surplus;
+        if (take < 0)
+          lr_error($sformatf("queue %0d grew by %0d cells more than its admissions in decision %0d",
+                             q, -take, decision));
+        if (take > 0) begin
+          lr_claim_verdict[q].push_back(cycle);
+          lr_claim_left[q].push_back(take);
+          lr_claims++;
+        end
+        lr_len[q] = len;
+        lr_beyond[q] = beyond;
+      end
+    end
+  end
+end
+
+function automatic int lr_cells_unpaid();
+  int total = 0;
+  for (int q = 0; q < NUM_QUEUES; q++)
+    for (int i = 0; i < lr_claim_left[q].size(); i++) total += lr_claim_left[q][i];
+  return total;
+endfunction
+
+// Random traffic on many hot queues of every port with the buffer full, so that the claims of a
+// cycle name several victim queues. Figures only, besides the missing evictions.
+task automatic test_lanes_random();
+  int phase_cycles = target_plusarg("LANES_CYCLES", 6000);
+  int pushouts_before;
+  int events_before;
+  int verdicts_four = 0;
+  real mean;
+  lr_start();
+  lane_clear();
+  pushouts_before = pushout_verdicts;
+  events_before = evict_events;
+  for (int p = 0; p < NUM_PIPES; p++) wr_ready_percent[p] = 100;
+  for (int j = 0; j < NUM_PORTS; j++) deq_ready_percent[j] = 100;
+  deq_random = 1;
+  target_load = 100;
+  target_source = 1;
+  lr_measure = 1;
+  for (int phase = 0; phase < 4; phase++) begin
+    case (phase)
+      0: begin
+        port_mode = 0;
+        length_mode = 1;
+        target_classes = '{0, 1, 2, 3, 7};
+        deq_load = 20;
+      end
+      1: begin
+        port_mode = 0;
+        length_mode = 2;
+        fixed_length = 64;
+        target_classes = '{0, 1, 7};
+        deq_load = 10;
+      end
+      2: begin
+        port_mode = 2;
+        length_mode = 0;
+        target_classes = '{0, 0, 1, 2, 3, 4, 5, 6, 7};
+        deq_load = 30;
+      end
+      default: begin
+        port_mode = 1;
+        length_mode = 2;
+        fixed_length = 129;
+        target_classes = '{0, 1, 2, 7};
+        deq_load = 15;
+      end
+    endcase
+    wait_cycles(phase_cycles);
+  end
+  lr_measure = 0;
+  verdicts_four = lr_four_victim_queues;
+  target_stop_source();
+  target_classes.delete();
+  for (int j = 0; j < NUM_PORTS; j++) wait_port_idle(j);
+  lane_wait_evictions("lanes random");
+  wait_cycles(8);
+  lr_on = 0;
+
+  mean = (lr_claims_done == 0) ? 0.0 : real'(lr_latency_sum) / lr_claims_done;
+  $display("lanes random: %0d push-out verdicts, %0d eviction events, %0d claims on queues seen, %0d paid, %0d straddlers, %0d cycles with push-outs on four victim queues",
+           pushout_verdicts - pushouts_before, evict_events - events_before, lr_claims,
+           lr_claims_done, lr_straddlers, verdicts_four);
+  $display("WINDOW lanes_random %0d cycles, events per cycle: none %0d, one %0d, two %0d, three %0d, four %0d, four queues in one cycle %0d",
+           lr_cycles, lr_histogram[0], lr_histogram[1], lr_histogram[2], lr_histogram[3],
+           lr_histogram[4], lr_four_queues);
+  $display("RATIO lanes_random_events_per_cycle %0.4f, at most %0d in one cycle on %0d queues",
+           ratio(lr_histogram[1] + 2 * lr_histogram[2] + 3 * lr_histogram[3] + 4 * lr_histogram[4],
+                 lr_cycles), lane_events_max, lane_distinct_max);
+  $display("RATIO lanes_random_eviction_time %0d cycles at most from a push-out verdict to the last event its claim implies (queue %0d, verdict in %0d), mean %0.1f, over 64/256/1024/4096 cycles %0d/%0d/%0d/%0d, no limit stated",
+           lr_latency_max, lr_latency_queue, lr_latency_verdict, mean, lr_latency_over[0],
+           lr_latency_over[1], lr_latency_over[2], lr_latency_over[3]);
+  check(pushout_verdicts > pushouts_before && lr_claims > 0,
+        "lanes random: no push-out, the measurement is void");
+  check(verdicts_four > 0, "lanes random: no cycle with push-outs on four victim queues");
+  check(lr_skipped == 0, $sformatf("lanes random: the model skipped %0d decision cycles",
+                                   lr_skipped));
+  check(lr_errors == 0, $sformatf("lanes random: %0d events or lengths no claim explains",
+                                  lr_errors));
+  check(lr_cells_unpaid() == 0, $sformatf(
+        "lanes random: %0d claimed cells never evicted at the end", lr_cells_unpaid()));
+  check(lr_claims_done == lr_claims, $sformatf("lanes random: %0d of %0d claims fully evicted",
+                                               lr_claims_done, lr_claims));
+endtask
+
 function automatic bit is_lane_test(string name);
   case (name)
     "reset_full_rate", "hot_queue_129", "hot_queue_64", "line_rate_64", "four_queue_claims",
-        "head_reuse", "start_claim_consecutive", "reset_lanes":
+        "head_reuse", "start_claim_consecutive", "reset_lanes", "walk_meets_dequeue",
+        "lanes_random":
     return 1;
     default: return 0;
   endcase
@@ -653,6 +1169,8 @@ task automatic run_lane_test(string name);
     "head_reuse": test_head_reuse();
     "start_claim_consecutive": test_start_claim_consecutive();
     "reset_lanes": test_reset_lanes();
+    "walk_meets_dequeue": test_walk_meets_dequeue();
+    "lanes_random": test_lanes_random();
     default: check(0, $sformatf("unknown test %s", name));
   endcase
   finish_test();
