@@ -49,6 +49,9 @@
 // link memory banks, chosen by the low chunk bits of a run's or a packet's first cell
 `define SBM_LINK_BANK_W(cw) ((((cw) - 3) < 4) ? ((cw) - 3) : 4)
 
+// row of an address inside its bank: the bits above the bank field, then the cell in its chunk
+`define SBM_LINK_ROW(addr, cw, bw) {addr[(cw)-1:`SBM_CHUNK_SHIFT+(bw)], addr[`SBM_CHUNK_SHIFT-1:0]}
+
 // packet record, stored under the packet's first cell: {last_run, length}
 `define SBM_PKT_W(cw)      (`SBM_LEN_W + (cw))
 
@@ -97,8 +100,8 @@
 // link memory terms of the start bound, in cycles: a head advance after a
 // start and the splice of a committed packet; the start bound adds the walks
 `define SBM_START_HEAD_BOUND   264
-`define SBM_START_SPLICE_BOUND 1572
-`define SBM_START_LINK_BOUND   1574
+`define SBM_START_SPLICE_BOUND 1875
+`define SBM_START_LINK_BOUND   1877
 
 // per-queue windows and commit sequence
 `define SBM_WINDOW_PACKETS  16

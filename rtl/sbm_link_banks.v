@@ -4,8 +4,8 @@ module sbm_link_banks #(
     parameter CELL_W  = 16,
     parameter RUN_W   = `SBM_RUN_W(CELL_W),
     parameter BANK_W  = `SBM_LINK_BANK_W(CELL_W),
-    parameter WRITERS = 5,
-    parameter READERS = 9
+    parameter WRITERS = 4,
+    parameter READERS = 12
 ) (
     input wire clk,
     input wire rst_n,
@@ -22,7 +22,6 @@ module sbm_link_banks #(
   localparam CLIENTS = WRITERS + READERS;
   localparam BANKS = 1 << BANK_W;
   localparam ROW_W = CELL_W - BANK_W;
-  localparam ROW_HIGH_W = ROW_W - `SBM_CHUNK_SHIFT;
   localparam CHUNK_SHIFT = `SBM_CHUNK_SHIFT;
 
   // requests by bank, which the low chunk bits of the address select
@@ -45,10 +44,11 @@ module sbm_link_banks #(
   genvar entry;
   generate
     for (entry = 0; entry < CLIENTS; entry = entry + 1) begin : g_row
-      assign request_row[entry*ROW_W+:ROW_W] = {
-        request_addr[entry*CELL_W+CHUNK_SHIFT+BANK_W+:ROW_HIGH_W],
-        request_addr[entry*CELL_W+:CHUNK_SHIFT]
-      };
+      // the bank bits are left out of the row
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CELL_W-1:0] address = request_addr[entry*CELL_W+:CELL_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign request_row[entry*ROW_W+:ROW_W] = `SBM_LINK_ROW(address, CELL_W, BANK_W);
     end
   endgenerate
 

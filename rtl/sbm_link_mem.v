@@ -39,24 +39,29 @@ module sbm_link_mem #(
     output wire [         7:0] lm_read_valid,
     output wire [ 8*RUN_W-1:0] lm_read_data,
 
-    input  wire                     po_walk_valid,
-    output wire                     lm_walk_ready,
-    input  wire [              5:0] po_walk_queue,
-    input  wire [ `SBM_NAMED_W-1:0] po_walk_named,
-    input  wire [`SBM_BEYOND_W-1:0] po_walk_beyond,
-    input  wire [       CELL_W-1:0] po_walk_first,
-    input  wire [             15:0] po_walk_seq,
-    output wire                     lm_walk_done,
+    input  wire [              `SBM_PIPES-1:0] po_walk_valid,
+    output wire [              `SBM_PIPES-1:0] lm_walk_ready,
+    input  wire [            `SBM_PIPES*6-1:0] po_walk_queue,
+    input  wire [ `SBM_PIPES*`SBM_NAMED_W-1:0] po_walk_named,
+    input  wire [`SBM_PIPES*`SBM_BEYOND_W-1:0] po_walk_beyond,
+    input  wire [       `SBM_PIPES*CELL_W-1:0] po_walk_first,
+    input  wire [           `SBM_PIPES*16-1:0] po_walk_seq,
+    output wire [              `SBM_PIPES-1:0] lm_walk_done,
 
-    output wire              lm_evict_run_valid,
-    input  wire              po_evict_run_ready,
-    output wire [FREE_W-1:0] lm_evict_run,
-    output wire              lm_evict_packet_valid,
-    output wire [CELL_W-1:0] lm_evict_packet_cell,
-    output wire [       6:0] lm_evict_packet_cells
+    output wire [       `SBM_PIPES-1:0] lm_evict_run_valid,
+    input  wire [       `SBM_PIPES-1:0] po_evict_run_ready,
+    output wire [`SBM_PIPES*FREE_W-1:0] lm_evict_run,
+    output wire [       `SBM_PIPES-1:0] lm_evict_packet_valid,
+    output wire [`SBM_PIPES*CELL_W-1:0] lm_evict_packet_cell,
+    output wire [     `SBM_PIPES*7-1:0] lm_evict_packet_cells
 );
 
   localparam PIPES = `SBM_PIPES;
+  localparam LANES = `SBM_PIPES;
+  localparam SEQ_W = `SBM_SEQ_W;
+  localparam NAMED_W = `SBM_NAMED_W;
+  localparam BEYOND_W = `SBM_BEYOND_W;
+  localparam CELLS_W = `SBM_PKT_CELLS_W;
   localparam PORTS = `SBM_PORTS;
   localparam QUEUE_W = `SBM_QUEUE_W;
   localparam LEN_W = `SBM_LEN_W;
@@ -77,11 +82,11 @@ module sbm_link_mem #(
   localparam BEAT_TICKET_LSB = BEAT_LENGTH_LSB + LEN_W;
   localparam BEAT_W = BEAT_TICKET_LSB + TICKET_W;
 
-  // link ram clients
-  localparam LINK_CLIENTS = 13;
+  // link ram clients: builders, walkers, dequeue readers
+  localparam LINK_CLIENTS = 16;
   localparam LINK_BUILD = 0;
   localparam LINK_WALK = 4;
-  localparam LINK_READ = 5;
+  localparam LINK_READ = 8;
   localparam LINK_READERS = LINK_CLIENTS - LINK_WALK;
 
   integer i;
@@ -207,14 +212,14 @@ module sbm_link_mem #(
 
   // link ram banks: run writers first in the client order, then the readers
   wire [LINK_CLIENTS-1:0] link_grant;
-  // the walk times its own reads
+  // the walkers time their own reads
   /* verilator lint_off UNUSEDSIGNAL */
   wire [LINK_READERS-1:0] link_read_valid;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [LINK_READERS*RUN_W-1:0] link_read_data;
 
-  wire walk_link_request;
-  wire [CELL_W-1:0] walk_link_addr;
+  wire [LANES-1:0] walk_link_request;
+  wire [LANES*CELL_W-1:0] walk_link_addr;
 
   sbm_link_banks #(
       .CELL_W (CELL_W),
@@ -235,8 +240,8 @@ module sbm_link_mem #(
 
   assign build_write_grant = link_grant[LINK_BUILD+:PIPES];
   assign lm_read_ready = link_grant[LINK_READ+:PORTS];
-  assign lm_read_valid = link_read_valid[LINK_READERS-1:1];
-  assign lm_read_data = link_read_data[LINK_READERS*RUN_W-1:RUN_W];
+  assign lm_read_valid = link_read_valid[LINK_READERS-1:LANES];
+  assign lm_read_data = link_read_data[LINK_READERS*RUN_W-1:LANES*RUN_W];
 
   // commits in ticket order: the next ticket, with its run entries already written
   wire                   splice;
@@ -309,88 +314,168 @@ module sbm_link_mem #(
       .splice_length     (splice_length)
   );
 
-  // eviction walk
-  wire [   QUEUE_W-1:0] walk_queue;
-  wire                  walk_present;
-  wire [    CELL_W-1:0] walk_head_cell;
-  wire [     REC_W-1:0] walk_head_record;
-  wire [    CELL_W-1:0] walk_tail_cell;
-  wire [     REC_W-1:0] walk_tail_record;
-  wire [`SBM_SEQ_W-1:0] walk_splice_seq;
-  wire                  walk_detach_busy;
-  wire                  snoop_valid;
-  wire [   QUEUE_W-1:0] snoop_queue;
-  wire [    CELL_W-1:0] snoop_old_tail;
-  wire [    CELL_W-1:0] snoop_cell;
-  wire                  walk_record_request;
-  wire [    CELL_W-1:0] walk_record_addr;
-  wire                  walk_record_grant;
-  wire [     REC_W-1:0] record_read_data;
-  wire                  unlink;
-  wire                  unlink_pred_valid;
-  wire [    CELL_W-1:0] unlink_pred_cell;
-  wire [     REC_W-1:0] unlink_pred_record;
-  wire                  unlink_succ_valid;
-  wire [    CELL_W-1:0] unlink_succ_cell;
-  wire [     REC_W-1:0] unlink_succ_record;
-  // the busy flag is watched by the checker
+  // eviction walkers, one per push-out lane
+  wire [LANES*QUEUE_W-1:0] walk_queue;
+  wire [        LANES-1:0] walk_present;
+  wire [ LANES*CELL_W-1:0] walk_head_cell;
+  wire [  LANES*REC_W-1:0] walk_head_record;
+  wire [ LANES*CELL_W-1:0] walk_tail_cell;
+  wire [  LANES*REC_W-1:0] walk_tail_record;
+  wire [  LANES*SEQ_W-1:0] walk_splice_seq;
+  wire [        LANES-1:0] walk_detach_busy;
+  wire                     snoop_valid;
+  wire [      QUEUE_W-1:0] snoop_queue;
+  wire [       CELL_W-1:0] snoop_old_tail;
+  wire [       CELL_W-1:0] snoop_cell;
+  wire [        LANES-1:0] walk_record_request;
+  wire [ LANES*CELL_W-1:0] walk_record_addr;
+  wire [        LANES-1:0] walk_record_grant;
+  wire [        LANES-1:0] walk_succ_read;
+  wire [        LANES-1:0] walk_succ_loaded;
+  wire [        LANES-1:0] walk_unlink_request;
+  wire [        LANES-1:0] walk_unlink_grant;
+  wire [        LANES-1:0] walk_unlink;
+  wire [        LANES-1:0] walk_pred_valid;
+  wire [ LANES*CELL_W-1:0] walk_pred_cell;
+  wire [  LANES*REC_W-1:0] walk_pred_record;
+  wire [        LANES-1:0] walk_succ_valid;
+  wire [ LANES*CELL_W-1:0] walk_succ_cell;
+  wire [  LANES*REC_W-1:0] walk_succ_record;
+  wire [  LANES*REC_W-1:0] record_read_data;
+  // the busy flags are watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire                  walk_busy;
+  wire [        LANES-1:0] walk_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  sbm_link_walk #(
-      .CELL_W(CELL_W),
-      .RUN_W (RUN_W),
-      .FREE_W(FREE_W),
-      .REC_W (REC_W)
-  ) u_walk (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .command_valid     (po_walk_valid),
-      .command_ready     (lm_walk_ready),
-      .command_queue     (po_walk_queue),
-      .command_named     (po_walk_named),
-      .command_beyond    (po_walk_beyond),
-      .command_first     (po_walk_first),
-      .command_seq       (po_walk_seq),
-      .queue             (walk_queue),
-      .busy              (walk_busy),
-      .present           (walk_present),
-      .head_cell         (walk_head_cell),
-      .head_record       (walk_head_record),
-      .tail_cell         (walk_tail_cell),
-      .tail_record       (walk_tail_record),
-      .splice_seq        (walk_splice_seq),
-      .detach_busy       (walk_detach_busy),
-      .snoop_valid       (snoop_valid),
-      .snoop_queue       (snoop_queue),
-      .snoop_old_tail    (snoop_old_tail),
-      .snoop_cell        (snoop_cell),
-      .record_request    (walk_record_request),
-      .record_addr       (walk_record_addr),
-      .record_grant      (walk_record_grant),
-      .record_data       (record_read_data),
-      .record_room       (record_room),
-      .link_request      (walk_link_request),
-      .link_addr         (walk_link_addr),
-      .link_grant        (link_grant[LINK_WALK]),
-      .link_data         (link_read_data[RUN_W-1:0]),
-      .run_valid         (lm_evict_run_valid),
-      .run_ready         (po_evict_run_ready),
-      .run               (lm_evict_run),
-      .packet_valid      (lm_evict_packet_valid),
-      .packet_cell       (lm_evict_packet_cell),
-      .packet_cells      (lm_evict_packet_cells),
-      .unlink            (unlink),
-      .unlink_pred_valid (unlink_pred_valid),
-      .unlink_pred_cell  (unlink_pred_cell),
-      .unlink_pred_record(unlink_pred_record),
-      .unlink_succ_valid (unlink_succ_valid),
-      .unlink_succ_cell  (unlink_succ_cell),
-      .unlink_succ_record(unlink_succ_record)
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_walk
+      sbm_link_walk #(
+          .CELL_W(CELL_W),
+          .RUN_W (RUN_W),
+          .FREE_W(FREE_W),
+          .REC_W (REC_W)
+      ) u_walk (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .command_valid     (po_walk_valid[lane]),
+          .command_ready     (lm_walk_ready[lane]),
+          .command_queue     (po_walk_queue[lane*QUEUE_W+:QUEUE_W]),
+          .command_named     (po_walk_named[lane*NAMED_W+:NAMED_W]),
+          .command_beyond    (po_walk_beyond[lane*BEYOND_W+:BEYOND_W]),
+          .command_first     (po_walk_first[lane*CELL_W+:CELL_W]),
+          .command_seq       (po_walk_seq[lane*SEQ_W+:SEQ_W]),
+          .queue             (walk_queue[lane*QUEUE_W+:QUEUE_W]),
+          .busy              (walk_busy[lane]),
+          .present           (walk_present[lane]),
+          .head_cell         (walk_head_cell[lane*CELL_W+:CELL_W]),
+          .head_record       (walk_head_record[lane*REC_W+:REC_W]),
+          .tail_cell         (walk_tail_cell[lane*CELL_W+:CELL_W]),
+          .tail_record       (walk_tail_record[lane*REC_W+:REC_W]),
+          .splice_seq        (walk_splice_seq[lane*SEQ_W+:SEQ_W]),
+          .detach_busy       (walk_detach_busy[lane]),
+          .snoop_valid       (snoop_valid),
+          .snoop_queue       (snoop_queue),
+          .snoop_old_tail    (snoop_old_tail),
+          .snoop_cell        (snoop_cell),
+          .record_request    (walk_record_request[lane]),
+          .record_addr       (walk_record_addr[lane*CELL_W+:CELL_W]),
+          .record_grant      (walk_record_grant[lane]),
+          .record_data       (record_read_data[lane*REC_W+:REC_W]),
+          .record_room       (record_room),
+          .link_request      (walk_link_request[lane]),
+          .link_addr         (walk_link_addr[lane*CELL_W+:CELL_W]),
+          .link_grant        (link_grant[LINK_WALK+lane]),
+          .link_data         (link_read_data[lane*RUN_W+:RUN_W]),
+          .run_valid         (lm_evict_run_valid[lane]),
+          .run_ready         (po_evict_run_ready[lane]),
+          .run               (lm_evict_run[lane*FREE_W+:FREE_W]),
+          .packet_valid      (lm_evict_packet_valid[lane]),
+          .packet_cell       (lm_evict_packet_cell[lane*CELL_W+:CELL_W]),
+          .packet_cells      (lm_evict_packet_cells[lane*CELLS_W+:CELLS_W]),
+          .succ_read         (walk_succ_read[lane]),
+          .succ_loaded       (walk_succ_loaded[lane]),
+          .unlink_request    (walk_unlink_request[lane]),
+          .unlink_grant      (walk_unlink_grant[lane]),
+          .unlink            (walk_unlink[lane]),
+          .unlink_pred_valid (walk_pred_valid[lane]),
+          .unlink_pred_cell  (walk_pred_cell[lane*CELL_W+:CELL_W]),
+          .unlink_pred_record(walk_pred_record[lane*REC_W+:REC_W]),
+          .unlink_succ_valid (walk_succ_valid[lane]),
+          .unlink_succ_cell  (walk_succ_cell[lane*CELL_W+:CELL_W]),
+          .unlink_succ_record(walk_succ_record[lane*REC_W+:REC_W])
+      );
+    end
+  endgenerate
+
+  // A successor read goes out only in a cycle without an unlink and alone, so
+  // its own unlink in the next cycle is the only one since the room check.
+  wire unlink_any = (|walk_succ_loaded) || (|walk_unlink_request);
+  wire [LANES-1:0] succ_request = walk_record_request & walk_succ_read & {LANES{!unlink_any}};
+
+  // one successor reader, rotating, moved on by its grant
+  reg [LANES-1:0] succ_above_reg;
+  wire [LANES-1:0] succ_above = succ_request & succ_above_reg;
+  wire [LANES-1:0] succ_pick = (|succ_above) ? (succ_above & (~succ_above + 1'b1)) :
+      (succ_request & (~succ_request + 1'b1));
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      succ_above_reg <= {LANES{1'b1}};
+    end else if (|(succ_pick & walk_record_grant)) begin
+      succ_above_reg <= ~((succ_pick << 1) - 1'b1);
+    end
+  end
+
+  // loads and prefetches of the packet below go in parallel
+  wire [LANES-1:0] read_request = (walk_record_request & ~walk_succ_read) | succ_pick;
+  // the held reads are watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [LANES-1:0] read_held = walk_record_request & ~read_request;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // unlinks: the walker with last cycle's successor read first, then the
+  // walkers whose successor is in the registers, in rotating order
+  sbm_link_arbiter #(
+      .CLIENTS(LANES)
+  ) u_unlink_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(walk_unlink_request & {LANES{!(|walk_succ_loaded)}}),
+      .grant  (walk_unlink_grant)
   );
 
-  assign lm_walk_done = unlink;
+  wire unlink = |walk_unlink;
+  reg [QUEUE_W-1:0] unlink_queue;
+  reg unlink_pred_valid;
+  reg [CELL_W-1:0] unlink_pred_cell;
+  reg [REC_W-1:0] unlink_pred_record;
+  reg unlink_succ_valid;
+  reg [CELL_W-1:0] unlink_succ_cell;
+  reg [REC_W-1:0] unlink_succ_record;
+
+  always @* begin
+    unlink_queue       = {QUEUE_W{1'b0}};
+    unlink_pred_valid  = 1'b0;
+    unlink_pred_cell   = {CELL_W{1'b0}};
+    unlink_pred_record = {REC_W{1'b0}};
+    unlink_succ_valid  = 1'b0;
+    unlink_succ_cell   = {CELL_W{1'b0}};
+    unlink_succ_record = {REC_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (walk_unlink[i]) begin
+        unlink_queue       = walk_queue[i*QUEUE_W+:QUEUE_W];
+        unlink_pred_valid  = walk_pred_valid[i];
+        unlink_pred_cell   = walk_pred_cell[i*CELL_W+:CELL_W];
+        unlink_pred_record = walk_pred_record[i*REC_W+:REC_W];
+        unlink_succ_valid  = walk_succ_valid[i];
+        unlink_succ_cell   = walk_succ_cell[i*CELL_W+:CELL_W];
+        unlink_succ_record = walk_succ_record[i*REC_W+:REC_W];
+      end
+    end
+  end
+
+  assign lm_walk_done = walk_unlink;
 
   // queue heads and tails, packet records, head advance
   sbm_link_queues #(
@@ -413,7 +498,7 @@ module sbm_link_mem #(
       .splice_last_count  (splice_last_count),
       .splice_length      (splice_length),
       .unlink             (unlink),
-      .unlink_queue       (walk_queue),
+      .unlink_queue       (unlink_queue),
       .unlink_pred_valid  (unlink_pred_valid),
       .unlink_pred_cell   (unlink_pred_cell),
       .unlink_pred_record (unlink_pred_record),
@@ -432,7 +517,7 @@ module sbm_link_mem #(
       .snoop_queue        (snoop_queue),
       .snoop_old_tail     (snoop_old_tail),
       .snoop_cell         (snoop_cell),
-      .walk_read_request  (walk_record_request),
+      .walk_read_request  (read_request),
       .walk_read_addr     (walk_record_addr),
       .walk_read_grant    (walk_record_grant),
       .record_read_data   (record_read_data),

@@ -31,25 +31,25 @@ module sbm_link_queues #(
     input wire [      CELL_W-1:0] unlink_succ_cell,
     input wire [       REC_W-1:0] unlink_succ_record,
 
-    input  wire [`SBM_QUEUE_W-1:0] walk_queue,
-    output wire                    walk_present,
-    output wire [      CELL_W-1:0] walk_head_cell,
-    output wire [       REC_W-1:0] walk_head_record,
-    output wire [      CELL_W-1:0] walk_tail_cell,
-    output wire [       REC_W-1:0] walk_tail_record,
-    output wire [  `SBM_SEQ_W-1:0] walk_splice_seq,
-    output wire                    walk_detach_busy,
+    input  wire [`SBM_PIPES*`SBM_QUEUE_W-1:0] walk_queue,
+    output wire [             `SBM_PIPES-1:0] walk_present,
+    output wire [      `SBM_PIPES*CELL_W-1:0] walk_head_cell,
+    output wire [       `SBM_PIPES*REC_W-1:0] walk_head_record,
+    output wire [      `SBM_PIPES*CELL_W-1:0] walk_tail_cell,
+    output wire [       `SBM_PIPES*REC_W-1:0] walk_tail_record,
+    output wire [  `SBM_PIPES*`SBM_SEQ_W-1:0] walk_splice_seq,
+    output wire [             `SBM_PIPES-1:0] walk_detach_busy,
 
     output wire                    snoop_valid,
     output wire [`SBM_QUEUE_W-1:0] snoop_queue,
     output wire [      CELL_W-1:0] snoop_old_tail,
     output wire [      CELL_W-1:0] snoop_cell,
 
-    input  wire              walk_read_request,
-    input  wire [CELL_W-1:0] walk_read_addr,
-    output wire              walk_read_grant,
-    output wire [ REC_W-1:0] record_read_data,
-    output wire              record_room,
+    input  wire [       `SBM_PIPES-1:0] walk_read_request,
+    input  wire [`SBM_PIPES*CELL_W-1:0] walk_read_addr,
+    output wire [       `SBM_PIPES-1:0] walk_read_grant,
+    output wire [ `SBM_PIPES*REC_W-1:0] record_read_data,
+    output wire                         record_room,
 
     output wire [                 `SBM_QUEUES-1:0] lm_head_valid,
     output wire [`SBM_QUEUES*`SBM_PKT_CELLS_W-1:0] lm_head_cells,
@@ -62,6 +62,7 @@ module sbm_link_queues #(
 );
 
   localparam PORTS = `SBM_PORTS;
+  localparam LANES = `SBM_PIPES;
   localparam QUEUES = `SBM_QUEUES;
   localparam QUEUE_W = `SBM_QUEUE_W;
   localparam LEN_W = `SBM_LEN_W;
@@ -315,8 +316,8 @@ module sbm_link_queues #(
 
   // record banks, writes in order: pred, succ, old tail
   wire [2:0] push = {write_old_tail, write_succ, write_pred};
-  // a walk read waits for room, because its unlink may follow in the next cycle
-  wire walk_read_request_room = walk_read_request && record_room;
+  // walk reads wait for room, because an unlink may follow in the next cycle
+  wire [LANES-1:0] walk_read_request_room = walk_read_request & {LANES{record_room}};
 
   sbm_link_records #(
       .CELL_W     (CELL_W),
@@ -340,14 +341,21 @@ module sbm_link_queues #(
       .walk_data     (record_read_data)
   );
 
-  // views for the walk
-  assign walk_present = present_reg[walk_queue];
-  assign walk_head_cell = head_cell_reg[walk_queue];
-  assign walk_head_record = head_record_reg[walk_queue*REC_W+:REC_W];
-  assign walk_tail_cell = tail_cell_reg[walk_queue];
-  assign walk_tail_record = tail_record_reg[walk_queue*REC_W+:REC_W];
-  assign walk_splice_seq = splice_seq_reg[walk_queue];
-  assign walk_detach_busy = pending_reg[walk_queue] || granted[walk_queue];
+  // views for the walkers, each of its own queue
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_view
+      wire [QUEUE_W-1:0] queue = walk_queue[lane*QUEUE_W+:QUEUE_W];
+
+      assign walk_present[lane] = present_reg[queue];
+      assign walk_head_cell[lane*CELL_W+:CELL_W] = head_cell_reg[queue];
+      assign walk_head_record[lane*REC_W+:REC_W] = head_record_reg[queue*REC_W+:REC_W];
+      assign walk_tail_cell[lane*CELL_W+:CELL_W] = tail_cell_reg[queue];
+      assign walk_tail_record[lane*REC_W+:REC_W] = tail_record_reg[queue*REC_W+:REC_W];
+      assign walk_splice_seq[lane*SEQ_W+:SEQ_W] = splice_seq_reg[queue];
+      assign walk_detach_busy[lane] = pending_reg[queue] || granted[queue];
+    end
+  endgenerate
 
   assign snoop_valid = splice && before_present;
   assign snoop_queue = splice_queue;

@@ -18,18 +18,18 @@ module sbm_link_records #(
     input  wire [`SBM_QUEUES*CELL_W-1:0] detach_addr,
     output wire [       `SBM_QUEUES-1:0] detach_grant,
 
-    input  wire              walk_request,
-    input  wire [CELL_W-1:0] walk_addr,
-    output wire              walk_grant,
+    input  wire [       `SBM_PIPES-1:0] walk_request,
+    input  wire [`SBM_PIPES*CELL_W-1:0] walk_addr,
+    output wire [       `SBM_PIPES-1:0] walk_grant,
 
     output wire [(1<<BANK_W)*REC_W-1:0] read_data,
-    output wire [            REC_W-1:0] walk_data
+    output wire [ `SBM_PIPES*REC_W-1:0] walk_data
 );
 
   localparam QUEUES = `SBM_QUEUES;
+  localparam LANES = `SBM_PIPES;
   localparam BANKS = 1 << BANK_W;
   localparam ROW_W = CELL_W - BANK_W;
-  localparam ROW_HIGH_W = ROW_W - `SBM_CHUNK_SHIFT;
   localparam CHUNK_SHIFT = `SBM_CHUNK_SHIFT;
   localparam PTR_W = $clog2(WRITE_DEPTH);
   localparam COUNT_W = PTR_W + 1;
@@ -38,7 +38,7 @@ module sbm_link_records #(
   localparam [COUNT_W-1:0] ROOM_LIMIT = WRITE_DEPTH - 4;
 
   wire [BANKS*QUEUES-1:0] bank_detach_grant;
-  wire [BANKS-1:0] bank_walk_grant;
+  wire [BANKS*LANES-1:0] bank_walk_grant;
   wire [BANKS-1:0] bank_room;
   // write queue fill, watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -48,22 +48,32 @@ module sbm_link_records #(
   wire [BANKS*REC_W-1:0] bank_read_data;
 
   // bank and row of every address
-  wire [ROW_W-1:0] walk_row = {walk_addr[CELL_W-1:CHUNK_SHIFT+BANK_W], walk_addr[CHUNK_SHIFT-1:0]};
+  wire [LANES*ROW_W-1:0] walk_row;
   wire [QUEUES*ROW_W-1:0] detach_row;
   wire [PUSHES*ROW_W-1:0] push_row;
 
   genvar entry;
   generate
     for (entry = 0; entry < QUEUES; entry = entry + 1) begin : g_detach_row
-      assign detach_row[entry*ROW_W+:ROW_W] = {
-        detach_addr[entry*CELL_W+CHUNK_SHIFT+BANK_W+:ROW_HIGH_W],
-        detach_addr[entry*CELL_W+:CHUNK_SHIFT]
-      };
+      // the bank bits are left out of the row
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CELL_W-1:0] address = detach_addr[entry*CELL_W+:CELL_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign detach_row[entry*ROW_W+:ROW_W] = `SBM_LINK_ROW(address, CELL_W, BANK_W);
+    end
+    for (entry = 0; entry < LANES; entry = entry + 1) begin : g_walk_row
+      // the bank bits are left out of the row
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CELL_W-1:0] address = walk_addr[entry*CELL_W+:CELL_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign walk_row[entry*ROW_W+:ROW_W] = `SBM_LINK_ROW(address, CELL_W, BANK_W);
     end
     for (entry = 0; entry < PUSHES; entry = entry + 1) begin : g_push_row
-      assign push_row[entry*ROW_W+:ROW_W] = {
-        push_cell[entry*CELL_W+CHUNK_SHIFT+BANK_W+:ROW_HIGH_W], push_cell[entry*CELL_W+:CHUNK_SHIFT]
-      };
+      // the bank bits are left out of the row
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [CELL_W-1:0] address = push_cell[entry*CELL_W+:CELL_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      assign push_row[entry*ROW_W+:ROW_W] = `SBM_LINK_ROW(address, CELL_W, BANK_W);
     end
   endgenerate
 
@@ -79,17 +89,20 @@ module sbm_link_records #(
       reg [PTR_W-1:0] queue_tail_reg;
       reg [COUNT_W-1:0] queue_count_reg;
 
-      // reads from the walk and the head advances
+      // reads from the walkers and the head advances
       reg turn_walk_reg;
       reg forward_reg;
       reg [REC_W-1:0] forward_record_reg;
+      reg [LANES-1:0] walk_here;
       reg [QUEUES-1:0] detach_here;
       reg [PUSHES-1:0] push_here;
 
-      wire walk_here = walk_request && (walk_addr[CHUNK_SHIFT+:BANK_W] == BANK_INDEX);
-
       always @* begin : sort
         integer index;
+        for (index = 0; index < LANES; index = index + 1) begin
+          walk_here[index] = walk_request[index] &&
+              (walk_addr[index*CELL_W+CHUNK_SHIFT+:BANK_W] == BANK_INDEX);
+        end
         for (index = 0; index < QUEUES; index = index + 1) begin
           detach_here[index] = detach_request[index] &&
               (detach_addr[index*CELL_W+CHUNK_SHIFT+:BANK_W] == BANK_INDEX);
@@ -102,30 +115,45 @@ module sbm_link_records #(
 
       // a bank above the room limit writes first, so room returns within a few cycles
       wire drain = (queue_count_reg > ROOM_LIMIT);
+      wire walk_any = |walk_here;
+      wire detach_any = |detach_here;
       wire [QUEUES-1:0] detach_pick;
+      wire [LANES-1:0] walk_pick;
 
       sbm_link_arbiter #(
           .CLIENTS(QUEUES)
       ) u_detach_arbiter (
           .clk    (clk),
           .rst_n  (rst_n),
-          .request(detach_here & {QUEUES{!drain && !(walk_here && turn_walk_reg)}}),
+          .request(detach_here & {QUEUES{!drain && !(walk_any && turn_walk_reg)}}),
           .grant  (detach_pick)
       );
 
-      // the walk and the head advances alternate when both wait
-      wire detach_any = |detach_here;
-      wire walk_take = walk_here && !drain && (turn_walk_reg || !detach_any);
+      // the walkers and the head advances alternate when both wait
+      wire walk_take = walk_any && !drain && (turn_walk_reg || !detach_any);
       wire read = walk_take || (detach_any && !drain);
 
+      sbm_link_arbiter #(
+          .CLIENTS(LANES)
+      ) u_walk_arbiter (
+          .clk    (clk),
+          .rst_n  (rst_n),
+          .request(walk_here & {LANES{walk_take}}),
+          .grant  (walk_pick)
+      );
+
       assign bank_detach_grant[bank*QUEUES+:QUEUES] = detach_pick;
-      assign bank_walk_grant[bank] = walk_take;
+      assign bank_walk_grant[bank*LANES+:LANES] = walk_pick;
 
       reg [ROW_W-1:0] read_row;
 
       always @* begin : address
         integer queue;
-        read_row = walk_take ? walk_row : {ROW_W{1'b0}};
+        integer lane;
+        read_row = {ROW_W{1'b0}};
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          read_row = read_row | (walk_row[lane*ROW_W+:ROW_W] & {ROW_W{walk_pick[lane]}});
+        end
         for (queue = 0; queue < QUEUES; queue = queue + 1) begin
           read_row = read_row | (detach_row[queue*ROW_W+:ROW_W] & {ROW_W{detach_pick[queue]}});
         end
@@ -178,7 +206,7 @@ module sbm_link_records #(
           queue_tail_reg <= queue_tail_reg + push_count[PTR_W-1:0];
           if (pop) queue_head_reg <= queue_head_reg + 1'b1;
           queue_count_reg <= queue_count_reg + push_count - {{(COUNT_W - 1) {1'b0}}, pop};
-          if (walk_here && detach_any && !drain) turn_walk_reg <= !walk_take;
+          if (walk_any && detach_any && !drain) turn_walk_reg <= !walk_take;
           forward_reg <= read && forward;
         end
       end
@@ -215,31 +243,47 @@ module sbm_link_records #(
     end
   endgenerate
 
-  // grants, and the walk's data from the bank it was granted on
+  // grants, and each walker's data from the bank it was granted on
   reg [QUEUES-1:0] detach_granted;
-  reg [ BANKS-1:0] walk_bank_reg;
-  reg [ REC_W-1:0] walk_gather;
+  reg [ LANES-1:0] walk_granted;
 
   always @* begin : collect
     integer index;
     detach_granted = {QUEUES{1'b0}};
-    walk_gather = {REC_W{1'b0}};
+    walk_granted   = {LANES{1'b0}};
     for (index = 0; index < BANKS; index = index + 1) begin
       detach_granted = detach_granted | bank_detach_grant[index*QUEUES+:QUEUES];
-      walk_gather = walk_gather |
-          (bank_read_data[index*REC_W+:REC_W] & {REC_W{walk_bank_reg[index]}});
+      walk_granted   = walk_granted | bank_walk_grant[index*LANES+:LANES];
     end
   end
 
-  always @(posedge clk) begin
-    if (!rst_n) walk_bank_reg <= {BANKS{1'b0}};
-    else walk_bank_reg <= bank_walk_grant;
-  end
+  generate
+    for (entry = 0; entry < LANES; entry = entry + 1) begin : g_walk_data
+      reg [BANKS-1:0] bank_reg;
+      reg [BANKS-1:0] bank_grant;
+      reg [REC_W-1:0] gather;
+
+      always @* begin : pick
+        integer index;
+        gather = {REC_W{1'b0}};
+        for (index = 0; index < BANKS; index = index + 1) begin
+          bank_grant[index] = bank_walk_grant[index*LANES+entry];
+          gather = gather | (bank_read_data[index*REC_W+:REC_W] & {REC_W{bank_reg[index]}});
+        end
+      end
+
+      always @(posedge clk) begin
+        if (!rst_n) bank_reg <= {BANKS{1'b0}};
+        else bank_reg <= bank_grant;
+      end
+
+      assign walk_data[entry*REC_W+:REC_W] = gather;
+    end
+  endgenerate
 
   assign detach_grant = detach_granted;
-  assign walk_grant = |bank_walk_grant;
+  assign walk_grant = walk_granted;
   assign write_room = &bank_room;
   assign read_data = bank_read_data;
-  assign walk_data = walk_gather;
 
 endmodule

@@ -54,6 +54,10 @@ module sbm_link_walk #(
     output wire [          CELL_W-1:0] packet_cell,
     output wire [`SBM_PKT_CELLS_W-1:0] packet_cells,
 
+    output wire              succ_read,
+    output wire              succ_loaded,
+    output wire              unlink_request,
+    input  wire              unlink_grant,
     output wire              unlink,
     output wire              unlink_pred_valid,
     output wire [CELL_W-1:0] unlink_pred_cell,
@@ -233,8 +237,10 @@ module sbm_link_walk #(
   wire [REC_W-1:0] start_record = load_done ? loaded : below_record;
   wire start_single = (start_cell == start_record[LAST_LSB+:CELL_W]);
 
+  // a successor in the registers unlinks when granted, one read from the ram in the next cycle
   wire succ_in_ram = !newest_tail_reg && (newest_next_reg != tail_cell);
-  wire succ_now = (state_reg == STATE_SUCC) && !succ_in_ram && record_room;
+  wire succ_ready = (state_reg == STATE_SUCC) && !succ_in_ram && record_room;
+  wire succ_now = succ_ready && unlink_grant;
 
   always @* begin
     state_next        = state_reg;
@@ -441,8 +447,12 @@ module sbm_link_walk #(
   assign packet_cell = cur_cell_reg;
   assign packet_cells = cur_cells;
 
+  assign succ_read = (state_reg == STATE_SUCC) && succ_in_ram;
+  assign succ_loaded = (state_reg == STATE_SUCC_WAIT);
+  assign unlink_request = succ_ready;
+
   // unlink before a splice of the same cycle, so the successor is taken from registers
-  assign unlink = succ_now || (state_reg == STATE_SUCC_WAIT);
+  assign unlink = succ_now || succ_loaded;
   assign unlink_pred_valid = pred_valid_reg;
   assign unlink_pred_cell = pred_cell_reg;
   assign unlink_pred_record = pred_record_reg;

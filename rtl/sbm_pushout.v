@@ -16,21 +16,21 @@ module sbm_pushout #(
 
     output wire [`SBM_QUEUES-1:0] po_queue_busy,
 
-    output wire                         po_walk_valid,
-    input  wire                         lm_walk_ready,
-    output wire [     `SBM_QUEUE_W-1:0] po_walk_queue,
-    output wire [     `SBM_NAMED_W-1:0] po_walk_named,
-    output wire [    `SBM_BEYOND_W-1:0] po_walk_beyond,
-    output wire [$clog2(NUM_CELLS)-1:0] po_walk_first,
-    output wire [       `SBM_SEQ_W-1:0] po_walk_seq,
-    input  wire                         lm_walk_done,
+    output wire [                  `SBM_PIPES-1:0] po_walk_valid,
+    input  wire [                  `SBM_PIPES-1:0] lm_walk_ready,
+    output wire [     `SBM_PIPES*`SBM_QUEUE_W-1:0] po_walk_queue,
+    output wire [     `SBM_PIPES*`SBM_NAMED_W-1:0] po_walk_named,
+    output wire [    `SBM_PIPES*`SBM_BEYOND_W-1:0] po_walk_beyond,
+    output wire [`SBM_PIPES*$clog2(NUM_CELLS)-1:0] po_walk_first,
+    output wire [       `SBM_PIPES*`SBM_SEQ_W-1:0] po_walk_seq,
+    input  wire [                  `SBM_PIPES-1:0] lm_walk_done,
 
-    input  wire                                      lm_evict_run_valid,
-    output wire                                      po_evict_run_ready,
-    input  wire [`SBM_FREE_W($clog2(NUM_CELLS))-1:0] lm_evict_run,
-    input  wire                                      lm_evict_packet_valid,
-    input  wire [             $clog2(NUM_CELLS)-1:0] lm_evict_packet_cell,
-    input  wire [              `SBM_PKT_CELLS_W-1:0] lm_evict_packet_cells,
+    input  wire [                               `SBM_PIPES-1:0] lm_evict_run_valid,
+    output wire [                               `SBM_PIPES-1:0] po_evict_run_ready,
+    input  wire [`SBM_PIPES*`SBM_FREE_W($clog2(NUM_CELLS))-1:0] lm_evict_run,
+    input  wire [                               `SBM_PIPES-1:0] lm_evict_packet_valid,
+    input  wire [             `SBM_PIPES*$clog2(NUM_CELLS)-1:0] lm_evict_packet_cell,
+    input  wire [              `SBM_PIPES*`SBM_PKT_CELLS_W-1:0] lm_evict_packet_cells,
 
     output wire [                  `SBM_PIPES-1:0] m_evict_valid,
     output wire [     `SBM_PIPES*`SBM_QUEUE_W-1:0] m_evict_queue,
@@ -80,7 +80,12 @@ module sbm_pushout #(
   localparam CLAIM_COUNT_W = 6;
   localparam CLAIM_AFULL_FREE = 24;
 
-  // a packet's runs stay buffered until its event, one packet has at most 72
+  localparam LANE_W = `SBM_PIPE_W;
+  localparam CLASS_ID_W = `SBM_CLASS_W;
+
+  // A lane keeps every run of a packet, up to 72, until the packet's event, so
+  // its buffer must hold 72. The fifo stores a power of two in any case, and at
+  // 128 the next packet streams in while the released runs wait for the port.
   localparam RUN_DEPTH = 128;
   localparam RUN_COUNT_W = $clog2(RUN_DEPTH + 1);
 
@@ -137,170 +142,287 @@ module sbm_pushout #(
   wire [CLAIM_COUNT_W-1:0] free_entries = CLAIM_DEPTH[CLAIM_COUNT_W-1:0] - count_reg;
   assign po_claim_afull = (free_entries < CLAIM_AFULL_FREE[CLAIM_COUNT_W-1:0]);
 
-  // classes of the head record, lowest first
+  // classes of the head record, lowest first, each to a free lane
   wire entry_valid = (count_reg != {CLAIM_COUNT_W{1'b0}});
   wire [ENTRY_W-1:0] head_entry = entry_reg[head_reg*ENTRY_W+:ENTRY_W];
+  wire [PW-1:0] head_port = head_entry[PW-1:0];
   reg [CLASSES-1:0] served_reg;
-  reg walking_reg;
+  reg [LANES-1:0] command_reg;
+  reg [LANES-1:0] walking_reg;
+  reg [LANES*QW-1:0] walk_queue_reg;
+  reg [LANES*NAMED_W-1:0] named_left_reg;
+  reg [LANES*BEYOND_W-1:0] beyond_left_reg;
+  reg [LANES*CW-1:0] walk_first_reg;
+  reg [LANES*SW-1:0] walk_seq_reg;
   reg [CLASSES-1:0] wanted;
-  reg [2:0] pick;
+  reg [CLASSES-1:0] blocked;
+  reg [CLASS_ID_W-1:0] pick;
   reg pick_valid;
+  reg [LANE_W-1:0] lane_pick;
+  reg lane_pick_valid;
+
+  // a lane is taken from the issue to its unlink
+  wire [LANES-1:0] lane_used = command_reg | walking_reg;
 
   always @* begin
+    blocked = {CLASSES{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (lane_used[i] && (walk_queue_reg[i*QW+CLASS_ID_W+:PW] == head_port))
+        blocked = blocked | ({{(CLASSES - 1) {1'b0}}, 1'b1} << walk_queue_reg[i*QW+:CLASS_ID_W]);
+    end
     for (c = 0; c < CLASSES; c = c + 1) begin
       wanted[c] = ((head_entry[PW+c*CLASS_W+NAMED_LSB+:NAMED_W] != {NAMED_W{1'b0}}) ||
           (head_entry[PW+c*CLASS_W+BEYOND_LSB+:BEYOND_W] != {BEYOND_W{1'b0}})) && !served_reg[c];
     end
-    pick = 3'd0;
+    pick = {CLASS_ID_W{1'b0}};
     pick_valid = 1'b0;
     for (c = CLASSES - 1; c >= 0; c = c - 1) begin
-      if (wanted[c]) begin
-        pick = c[2:0];
+      if (wanted[c] && !blocked[c]) begin
+        pick = c[CLASS_ID_W-1:0];
         pick_valid = 1'b1;
+      end
+    end
+    lane_pick = {LANE_W{1'b0}};
+    lane_pick_valid = 1'b0;
+    for (i = LANES - 1; i >= 0; i = i - 1) begin
+      if (!lane_used[i]) begin
+        lane_pick = i[LANE_W-1:0];
+        lane_pick_valid = 1'b1;
       end
     end
   end
 
   wire [CLASS_W-1:0] pick_fields = head_entry[PW+pick*CLASS_W+:CLASS_W];
-  wire walk_issue = po_walk_valid && lm_walk_ready;
+  wire issue = entry_valid && pick_valid && lane_pick_valid;
+  wire [CLASSES-1:0] issue_class = issue ? ({{(CLASSES - 1) {1'b0}}, 1'b1} << pick) :
+      {CLASSES{1'b0}};
+  wire [LANES-1:0] issue_lane = issue ? ({{(LANES - 1) {1'b0}}, 1'b1} << lane_pick) : {LANES{1'b0}};
 
-  assign po_walk_valid = entry_valid && pick_valid && !walking_reg;
-  assign po_walk_queue = {head_entry[PW-1:0], pick};
-  assign po_walk_named = pick_fields[NAMED_LSB+:NAMED_W];
-  assign po_walk_beyond = pick_fields[BEYOND_LSB+:BEYOND_W];
-  assign po_walk_first = pick_fields[FIRST_LSB+:CW];
-  assign po_walk_seq = pick_fields[SEQ_LSB+:SW];
+  // the record leaves with the issue of its last wanted class
+  assign entry_pop = entry_valid && ((wanted & ~issue_class) == {CLASSES{1'b0}});
 
-  assign entry_pop = entry_valid && !walking_reg && !pick_valid;
+  always @(posedge clk) begin
+    if (!rst_n) served_reg <= {CLASSES{1'b0}};
+    else if (entry_pop) served_reg <= {CLASSES{1'b0}};
+    else served_reg <= served_reg | issue_class;
+  end
 
-  reg [QW-1:0] walk_queue_reg;
-  reg [NAMED_W-1:0] named_left_reg;
-  reg [BEYOND_W-1:0] beyond_left_reg;
+  // a command goes out in its issue cycle and is held in the lane until taken
+  wire [LANES-1:0] walk_take = po_walk_valid & lm_walk_ready;
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      served_reg  <= {CLASSES{1'b0}};
-      walking_reg <= 1'b0;
+      command_reg <= {LANES{1'b0}};
+      walking_reg <= {LANES{1'b0}};
     end else begin
-      if (walk_issue) begin
-        walking_reg <= 1'b1;
-        served_reg  <= served_reg | ({{(CLASSES - 1) {1'b0}}, 1'b1} << pick);
-      end else if (lm_walk_done) begin
-        walking_reg <= 1'b0;
-      end
-      if (entry_pop) served_reg <= {CLASSES{1'b0}};
+      command_reg <= (command_reg | issue_lane) & ~lm_walk_ready;
+      walking_reg <= (walking_reg & ~lm_walk_done) | walk_take;
     end
   end
 
   // named packets first, then beyond cells until covered
-  wire [BEYOND_W-1:0] cells_wide = {{(BEYOND_W - NW) {1'b0}}, lm_evict_packet_cells};
-  wire named_packet = (named_left_reg != {NAMED_W{1'b0}});
-  wire [BEYOND_W-1:0] covered = named_packet ? {BEYOND_W{1'b0}} :
-      (cells_wide < beyond_left_reg) ? cells_wide : beyond_left_reg;
-  wire [BEYOND_W-1:0] surplus = named_packet ? {BEYOND_W{1'b0}} : cells_wide - covered;
+  reg [LANES-1:0] named_packet;
+  reg [LANES*BEYOND_W-1:0] covered;
+  reg [LANES*BEYOND_W-1:0] surplus;
+  reg [BEYOND_W-1:0] cells_wide;
+  reg [BEYOND_W-1:0] beyond_left;
 
-  always @(posedge clk) begin
-    if (walk_issue) begin
-      walk_queue_reg  <= po_walk_queue;
-      named_left_reg  <= po_walk_named;
-      beyond_left_reg <= po_walk_beyond;
-    end else if (lm_evict_packet_valid) begin
-      if (named_packet) named_left_reg <= named_left_reg - 1'b1;
-      else beyond_left_reg <= beyond_left_reg - covered;
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      cells_wide = {{(BEYOND_W - NW) {1'b0}}, lm_evict_packet_cells[i*NW+:NW]};
+      beyond_left = beyond_left_reg[i*BEYOND_W+:BEYOND_W];
+      named_packet[i] = (named_left_reg[i*NAMED_W+:NAMED_W] != {NAMED_W{1'b0}});
+      if (named_packet[i]) begin
+        covered[i*BEYOND_W+:BEYOND_W] = {BEYOND_W{1'b0}};
+        surplus[i*BEYOND_W+:BEYOND_W] = {BEYOND_W{1'b0}};
+      end else begin
+        covered[i*BEYOND_W+:BEYOND_W] = (cells_wide < beyond_left) ? cells_wide : beyond_left;
+        surplus[i*BEYOND_W+:BEYOND_W] = cells_wide - covered[i*BEYOND_W+:BEYOND_W];
+      end
     end
   end
 
-  // queue under a walk, from the command to its unlink
+  // walk state, loaded at the issue
+  always @(posedge clk) begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (issue_lane[i]) begin
+        walk_queue_reg[i*QW+:QW] <= {head_port, pick};
+        named_left_reg[i*NAMED_W+:NAMED_W] <= pick_fields[NAMED_LSB+:NAMED_W];
+        beyond_left_reg[i*BEYOND_W+:BEYOND_W] <= pick_fields[BEYOND_LSB+:BEYOND_W];
+        walk_first_reg[i*CW+:CW] <= pick_fields[FIRST_LSB+:CW];
+        walk_seq_reg[i*SW+:SW] <= pick_fields[SEQ_LSB+:SW];
+      end else if (lm_evict_packet_valid[i]) begin
+        if (named_packet[i])
+          named_left_reg[i*NAMED_W+:NAMED_W] <= named_left_reg[i*NAMED_W+:NAMED_W] - 1'b1;
+        else
+          beyond_left_reg[i*BEYOND_W+:BEYOND_W] <= beyond_left_reg[i*BEYOND_W+:BEYOND_W] -
+              covered[i*BEYOND_W+:BEYOND_W];
+      end
+    end
+  end
+
+  // a held command is read back from the walk state, whose counts stay as
+  // issued until the first packet event
   genvar g;
   generate
-    for (g = 0; g < QUEUES; g = g + 1) begin : g_busy
-      localparam [QW-1:0] QUEUE = g;
-      assign po_queue_busy[g] = walking_reg && (walk_queue_reg == QUEUE);
+    for (g = 0; g < LANES; g = g + 1) begin : g_command
+      assign po_walk_valid[g] = command_reg[g] || issue_lane[g];
+      assign po_walk_queue[g*QW+:QW] = command_reg[g] ? walk_queue_reg[g*QW+:QW] : {head_port, pick};
+      assign po_walk_named[g*NAMED_W+:NAMED_W] = command_reg[g] ?
+          named_left_reg[g*NAMED_W+:NAMED_W] : pick_fields[NAMED_LSB+:NAMED_W];
+      assign po_walk_beyond[g*BEYOND_W+:BEYOND_W] = command_reg[g] ?
+          beyond_left_reg[g*BEYOND_W+:BEYOND_W] : pick_fields[BEYOND_LSB+:BEYOND_W];
+      assign po_walk_first[g*CW+:CW] = command_reg[g] ? walk_first_reg[g*CW+:CW] :
+          pick_fields[FIRST_LSB+:CW];
+      assign po_walk_seq[g*SW+:SW] = command_reg[g] ? walk_seq_reg[g*SW+:SW] :
+          pick_fields[SEQ_LSB+:SW];
     end
   endgenerate
 
-  // event and report, lane 0
-  reg event_valid_reg;
-  reg [QW-1:0] event_queue_reg;
-  reg [CW-1:0] event_cell_reg;
-  reg [NW-1:0] event_cells_reg;
-  reg event_beyond_reg;
-  reg [COVERED_W-1:0] event_covered_reg;
-  reg [SURPLUS_W-1:0] event_surplus_reg;
+  // queues under a walk, from the command handshake to the unlink
+  reg [QUEUES-1:0] busy_queues;
+
+  always @* begin
+    busy_queues = {QUEUES{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (walking_reg[i])
+        busy_queues = busy_queues | ({{(QUEUES - 1) {1'b0}}, 1'b1} << walk_queue_reg[i*QW+:QW]);
+    end
+  end
+
+  assign po_queue_busy = busy_queues;
+
+  // events and reports, one lane per walk
+  reg [LANES-1:0] event_valid_reg;
+  reg [LANES*QW-1:0] event_queue_reg;
+  reg [LANES*CW-1:0] event_cell_reg;
+  reg [LANES*NW-1:0] event_cells_reg;
+  reg [LANES-1:0] event_beyond_reg;
+  reg [LANES*COVERED_W-1:0] event_covered_reg;
+  reg [LANES*SURPLUS_W-1:0] event_surplus_reg;
 
   always @(posedge clk) begin
-    if (!rst_n) event_valid_reg <= 1'b0;
+    if (!rst_n) event_valid_reg <= {LANES{1'b0}};
     else event_valid_reg <= lm_evict_packet_valid;
   end
 
   always @(posedge clk) begin
-    if (lm_evict_packet_valid) begin
-      event_queue_reg   <= walk_queue_reg;
-      event_cell_reg    <= lm_evict_packet_cell;
-      event_cells_reg   <= lm_evict_packet_cells;
-      event_beyond_reg  <= !named_packet;
-      event_covered_reg <= covered[COVERED_W-1:0];
-      event_surplus_reg <= surplus[SURPLUS_W-1:0];
+    for (i = 0; i < LANES; i = i + 1) begin
+      if (lm_evict_packet_valid[i]) begin
+        event_queue_reg[i*QW+:QW] <= walk_queue_reg[i*QW+:QW];
+        event_cell_reg[i*CW+:CW] <= lm_evict_packet_cell[i*CW+:CW];
+        event_cells_reg[i*NW+:NW] <= lm_evict_packet_cells[i*NW+:NW];
+        event_beyond_reg[i] <= !named_packet[i];
+        event_covered_reg[i*COVERED_W+:COVERED_W] <= covered[i*BEYOND_W+:COVERED_W];
+        event_surplus_reg[i*SURPLUS_W+:SURPLUS_W] <= surplus[i*BEYOND_W+:SURPLUS_W];
+      end
     end
   end
 
-  wire [QW-1:0] lane_queue = event_valid_reg ? event_queue_reg : {QW{1'b0}};
-  wire [CW-1:0] lane_cell = event_valid_reg ? event_cell_reg : {CW{1'b0}};
-  wire [NW-1:0] lane_cells = event_valid_reg ? event_cells_reg : {NW{1'b0}};
-  wire lane_beyond = event_valid_reg && event_beyond_reg;
-  wire [COVERED_W-1:0] lane_covered = event_valid_reg ? event_covered_reg : {COVERED_W{1'b0}};
-  wire [SURPLUS_W-1:0] lane_surplus = event_valid_reg ? event_surplus_reg : {SURPLUS_W{1'b0}};
-
-  assign m_evict_valid = {{(LANES - 1) {1'b0}}, event_valid_reg};
-  assign m_evict_queue = {{((LANES - 1) * QW) {1'b0}}, lane_queue};
-  assign m_evict_cell = {{((LANES - 1) * CW) {1'b0}}, lane_cell};
-  assign m_evict_cells = {{((LANES - 1) * NW) {1'b0}}, lane_cells};
-  assign po_report_valid = m_evict_valid;
-  assign po_report_queue = m_evict_queue;
-  assign po_report_beyond = {{(LANES - 1) {1'b0}}, lane_beyond};
-  assign po_report_covered = {{((LANES - 1) * COVERED_W) {1'b0}}, lane_covered};
-  assign po_report_surplus = {{((LANES - 1) * SURPLUS_W) {1'b0}}, lane_surplus};
-
-  // run buffer, released packet by packet at the event
-  wire run_take = lm_evict_run_valid && po_evict_run_ready;
+  // run buffers, released packet by packet at the event
+  wire [LANES-1:0] run_take = lm_evict_run_valid & po_evict_run_ready;
   wire free_handshake = po_free_valid && fc_po_free_ready;
-  reg [RUN_COUNT_W-1:0] packet_runs_reg;
-  reg [RUN_COUNT_W-1:0] released_reg;
-  wire run_empty;
-  wire run_full;
-  // the count is watched by the checker
+  reg [LANE_W-1:0] free_pick;
+  wire [LANES-1:0] release_pop = free_handshake ?
+      ({{(LANES - 1) {1'b0}}, 1'b1} << free_pick) : {LANES{1'b0}};
+  reg [LANES*RUN_COUNT_W-1:0] packet_runs_reg;
+  reg [LANES*RUN_COUNT_W-1:0] released_reg;
+  wire [LANES-1:0] run_empty;
+  wire [LANES-1:0] run_full;
+  wire [LANES*FW-1:0] run_head;
+  wire [LANES-1:0] release_ready;
+  // the counts are watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [RUN_COUNT_W-1:0] run_count;
+  wire [LANES*RUN_COUNT_W-1:0] run_count;
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      packet_runs_reg <= {RUN_COUNT_W{1'b0}};
-      released_reg    <= {RUN_COUNT_W{1'b0}};
+      packet_runs_reg <= {(LANES * RUN_COUNT_W) {1'b0}};
+      released_reg    <= {(LANES * RUN_COUNT_W) {1'b0}};
     end else begin
-      if (lm_evict_packet_valid) packet_runs_reg <= {RUN_COUNT_W{1'b0}};
-      else if (run_take) packet_runs_reg <= packet_runs_reg + 1'b1;
-      released_reg <= released_reg + (lm_evict_packet_valid ? packet_runs_reg : {RUN_COUNT_W{1'b0}}) -
-          {{(RUN_COUNT_W - 1) {1'b0}}, free_handshake};
+      for (i = 0; i < LANES; i = i + 1) begin
+        if (lm_evict_packet_valid[i])
+          packet_runs_reg[i*RUN_COUNT_W+:RUN_COUNT_W] <= {RUN_COUNT_W{1'b0}};
+        else if (run_take[i])
+          packet_runs_reg[i*RUN_COUNT_W+:RUN_COUNT_W] <=
+              packet_runs_reg[i*RUN_COUNT_W+:RUN_COUNT_W] + 1'b1;
+        released_reg[i*RUN_COUNT_W+:RUN_COUNT_W] <= released_reg[i*RUN_COUNT_W+:RUN_COUNT_W] +
+            (lm_evict_packet_valid[i] ? packet_runs_reg[i*RUN_COUNT_W+:RUN_COUNT_W] :
+            {RUN_COUNT_W{1'b0}}) - {{(RUN_COUNT_W - 1) {1'b0}}, release_pop[i]};
+      end
     end
   end
 
-  sbm_fifo #(
-      .WIDTH(FW),
-      .DEPTH(RUN_DEPTH)
-  ) u_run_buffer (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (run_take),
-      .push_data(lm_evict_run),
-      .pop      (free_handshake),
-      .pop_data (po_free_run),
-      .empty    (run_empty),
-      .full     (run_full),
-      .count    (run_count)
-  );
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_lane
+      sbm_fifo #(
+          .WIDTH(FW),
+          .DEPTH(RUN_DEPTH)
+      ) u_run_buffer (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .push     (run_take[g]),
+          .push_data(lm_evict_run[g*FW+:FW]),
+          .pop      (release_pop[g]),
+          .pop_data (run_head[g*FW+:FW]),
+          .empty    (run_empty[g]),
+          .full     (run_full[g]),
+          .count    (run_count[g*RUN_COUNT_W+:RUN_COUNT_W])
+      );
 
-  assign po_evict_run_ready = !run_full;
-  assign po_free_valid = !run_empty && (released_reg != {RUN_COUNT_W{1'b0}});
+      assign po_evict_run_ready[g] = !run_full[g];
+      assign release_ready[g] = !run_empty[g] &&
+          (released_reg[g*RUN_COUNT_W+:RUN_COUNT_W] != {RUN_COUNT_W{1'b0}});
+
+      // idle lanes drive zeros
+      assign m_evict_queue[g*QW+:QW] = event_valid_reg[g] ? event_queue_reg[g*QW+:QW] : {QW{1'b0}};
+      assign m_evict_cell[g*CW+:CW] = event_valid_reg[g] ? event_cell_reg[g*CW+:CW] : {CW{1'b0}};
+      assign m_evict_cells[g*NW+:NW] = event_valid_reg[g] ? event_cells_reg[g*NW+:NW] : {NW{1'b0}};
+      assign po_report_covered[g*COVERED_W+:COVERED_W] = event_valid_reg[g] ?
+          event_covered_reg[g*COVERED_W+:COVERED_W] : {COVERED_W{1'b0}};
+      assign po_report_surplus[g*SURPLUS_W+:SURPLUS_W] = event_valid_reg[g] ?
+          event_surplus_reg[g*SURPLUS_W+:SURPLUS_W] : {SURPLUS_W{1'b0}};
+    end
+  endgenerate
+
+  assign m_evict_valid = event_valid_reg;
+  assign po_report_valid = event_valid_reg;
+  assign po_report_queue = m_evict_queue;
+  assign po_report_beyond = event_valid_reg & event_beyond_reg;
+
+  // released runs share the free port, the lanes taking turns. A lane whose
+  // run is offered and not accepted stays picked, to hold the run.
+  reg [LANE_W-1:0] free_turn_reg;
+  reg free_hold_reg;
+  reg [LANE_W-1:0] free_hold_lane_reg;
+  reg [LANE_W-1:0] free_candidate;
+
+  always @* begin
+    free_pick = free_hold_lane_reg;
+    free_candidate = free_turn_reg;
+    if (!free_hold_reg) begin
+      free_pick = free_turn_reg;
+      for (i = LANES - 1; i >= 0; i = i - 1) begin
+        free_candidate = free_turn_reg + i[LANE_W-1:0];
+        if (release_ready[free_candidate]) free_pick = free_candidate;
+      end
+    end
+  end
+
+  assign po_free_valid = release_ready[free_pick];
+  assign po_free_run   = run_head[free_pick*FW+:FW];
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      free_turn_reg      <= {LANE_W{1'b0}};
+      free_hold_reg      <= 1'b0;
+      free_hold_lane_reg <= {LANE_W{1'b0}};
+    end else begin
+      free_hold_reg      <= po_free_valid && !fc_po_free_ready;
+      free_hold_lane_reg <= free_pick;
+      if (free_handshake) free_turn_reg <= free_pick + 1'b1;
+    end
+  end
 
 endmodule

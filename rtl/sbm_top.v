@@ -149,20 +149,20 @@ module sbm_top #(
 
   // push-out engine and its walks
   wire [                                       63:0] po_queue_busy;
-  wire                                               po_walk_valid;
-  wire                                               lm_walk_ready;
-  wire [                                        5:0] po_walk_queue;
-  wire [                           `SBM_NAMED_W-1:0] po_walk_named;
-  wire [                          `SBM_BEYOND_W-1:0] po_walk_beyond;
-  wire [                                 CELL_W-1:0] po_walk_first;
-  wire [                             `SBM_SEQ_W-1:0] po_walk_seq;
-  wire                                               lm_walk_done;
-  wire                                               lm_evict_run_valid;
-  wire                                               po_evict_run_ready;
-  wire [                                 FREE_W-1:0] lm_evict_run;
-  wire                                               lm_evict_packet_valid;
-  wire [                                 CELL_W-1:0] lm_evict_packet_cell;
-  wire [                                        6:0] lm_evict_packet_cells;
+  wire [                                        3:0] po_walk_valid;
+  wire [                                        3:0] lm_walk_ready;
+  wire [                                       23:0] po_walk_queue;
+  wire [                         4*`SBM_NAMED_W-1:0] po_walk_named;
+  wire [                        4*`SBM_BEYOND_W-1:0] po_walk_beyond;
+  wire [                               4*CELL_W-1:0] po_walk_first;
+  wire [                           4*`SBM_SEQ_W-1:0] po_walk_seq;
+  wire [                                        3:0] lm_walk_done;
+  wire [                                        3:0] lm_evict_run_valid;
+  wire [                                        3:0] po_evict_run_ready;
+  wire [                               4*FREE_W-1:0] lm_evict_run;
+  wire [                                        3:0] lm_evict_packet_valid;
+  wire [                               4*CELL_W-1:0] lm_evict_packet_cell;
+  wire [                                       27:0] lm_evict_packet_cells;
   wire [                                        3:0] po_report_valid;
   wire [                                       23:0] po_report_queue;
   wire [                                        3:0] po_report_beyond;
@@ -471,13 +471,13 @@ module sbm_top #(
       // drop-tail build: no claims are ever made, so nothing is evicted
       assign po_claim_afull     = 1'b0;
       assign po_queue_busy      = 64'd0;
-      assign po_walk_valid      = 1'b0;
-      assign po_walk_queue      = 6'd0;
-      assign po_walk_named      = {`SBM_NAMED_W{1'b0}};
-      assign po_walk_beyond     = {`SBM_BEYOND_W{1'b0}};
-      assign po_walk_first      = {CELL_W{1'b0}};
-      assign po_walk_seq        = {`SBM_SEQ_W{1'b0}};
-      assign po_evict_run_ready = 1'b1;
+      assign po_walk_valid      = 4'd0;
+      assign po_walk_queue      = 24'd0;
+      assign po_walk_named      = {4 * `SBM_NAMED_W{1'b0}};
+      assign po_walk_beyond     = {4 * `SBM_BEYOND_W{1'b0}};
+      assign po_walk_first      = {4 * CELL_W{1'b0}};
+      assign po_walk_seq        = {4 * `SBM_SEQ_W{1'b0}};
+      assign po_evict_run_ready = 4'hf;
       assign m_evict_valid      = 4'd0;
       assign m_evict_queue      = 24'd0;
       assign m_evict_cell       = {4 * CELL_W{1'b0}};

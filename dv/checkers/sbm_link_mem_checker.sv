@@ -4,51 +4,93 @@ module sbm_link_mem_checker #(
     parameter NUM_CELLS = 65536,
     parameter CELL_W    = $clog2(NUM_CELLS)
 ) (
-    input logic                clk,
-    input logic                rst_n,
-    input logic [         3:0] lm_append_ready,
-    input logic [         3:0] tr_append_valid,
-    input logic [         3:0] tr_append_last,
-    input logic [         7:0] dq_read_valid,
-    input logic [8*CELL_W-1:0] dq_read_addr,
-    input logic [         7:0] lm_read_ready,
-    input logic                walk_busy,
-    input logic                lm_walk_done,
-    input logic                po_walk_valid,
-    input logic                lm_walk_ready,
-    input logic [         5:0] po_walk_queue,
-    input logic                lm_evict_run_valid,
-    input logic                po_evict_run_ready,
-    input logic [  CELL_W+1:0] lm_evict_run,
-    input logic                splice
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic [              3:0] lm_append_ready,
+    input logic [              3:0] tr_append_valid,
+    input logic [              3:0] tr_append_last,
+    input logic [              7:0] dq_read_valid,
+    input logic [     8*CELL_W-1:0] dq_read_addr,
+    input logic [              7:0] lm_read_ready,
+    input logic [              3:0] walk_busy,
+    input logic [             23:0] walk_queue,
+    input logic [              3:0] walk_record_request,
+    input logic [              3:0] walk_record_grant,
+    input logic [              3:0] walk_succ_read,
+    input logic [              3:0] walk_succ_loaded,
+    input logic [              3:0] lm_walk_done,
+    input logic [              3:0] po_walk_valid,
+    input logic [              3:0] lm_walk_ready,
+    input logic [             23:0] po_walk_queue,
+    input logic [              3:0] lm_evict_run_valid,
+    input logic [              3:0] po_evict_run_ready,
+    input logic [ 4*(CELL_W+2)-1:0] lm_evict_run,
+    input logic                     splice
 );
+
+  localparam int LANES = 4;
+  localparam int FREE_W = CELL_W + 2;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  // runs and the unlink come from a walk in progress
-  a_runs_in_walk :
-  assert property (lm_evict_run_valid |-> walk_busy);
-  a_done_in_walk :
-  assert property (lm_walk_done |-> walk_busy);
+  wire [LANES-1:0] walk_issue = po_walk_valid & lm_walk_ready;
 
-  // requests hold until taken
-  a_walk_held :
-  assert property (po_walk_valid && !lm_walk_ready |=> po_walk_valid && $stable(po_walk_queue));
-  a_run_held :
-  assert property (lm_evict_run_valid && !po_evict_run_ready |=> lm_evict_run_valid && $stable(
-      lm_evict_run
-  ));
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // runs and the unlink come from a walk in progress
+    a_runs_in_walk :
+    assert property (lm_evict_run_valid[lane] |-> walk_busy[lane]);
+    a_done_in_walk :
+    assert property (lm_walk_done[lane] |-> walk_busy[lane]);
+
+    // requests hold until taken
+    a_walk_held :
+    assert property (po_walk_valid[lane] && !lm_walk_ready[lane] |=> po_walk_valid[lane] && $stable(
+        po_walk_queue[lane*6+:6]
+    ));
+    a_run_held :
+    assert property (lm_evict_run_valid[lane] && !po_evict_run_ready[lane] |=>
+        lm_evict_run_valid[lane] && $stable(lm_evict_run[lane*FREE_W+:FREE_W]));
+
+    // a successor read is followed by its unlink
+    a_loaded_unlinks :
+    assert property (walk_succ_loaded[lane] |-> lm_walk_done[lane]);
+
+    // no two lanes on one queue, from the command to the unlink
+    for (genvar other = 0; other < LANES; other++) begin : g_other
+      if (other != lane) begin : g_pair
+        a_command_queue_free :
+        assert property (walk_issue[lane] |-> !(walk_busy[other] &&
+            walk_queue[other*6+:6] == po_walk_queue[lane*6+:6]) && !(walk_issue[other] &&
+            po_walk_queue[other*6+:6] == po_walk_queue[lane*6+:6]));
+        a_queue_one_lane :
+        assert property (walk_busy[lane] && walk_busy[other] |->
+            walk_queue[lane*6+:6] != walk_queue[other*6+:6]);
+      end
+    end
+  end
+
+  // one unlink a cycle, and one successor read only in a cycle without an unlink
+  wire [LANES-1:0] succ_granted = walk_record_grant & walk_succ_read;
+
+  a_one_unlink :
+  assert property ($onehot0(lm_walk_done));
+  a_record_granted :
+  assert property ((walk_record_grant & ~walk_record_request) == '0);
+  a_one_succ_read :
+  assert property ($onehot0(succ_granted));
+  a_succ_read_alone :
+  assert property (|succ_granted |-> !(|lm_walk_done));
 
   for (genvar port = 0; port < 8; port++) begin : g_port
     a_read_held :
     assert property (dq_read_valid[port] && !lm_read_ready[port] |=> dq_read_valid[port] && $stable(
         dq_read_addr[port*CELL_W+:CELL_W]
     ));
-    // a bank serves its thirteen clients in rotating order
+    // a bank serves its sixteen clients in rotating order
     a_read_granted :
-    assert property (dq_read_valid[port] |-> ##[0:12] lm_read_ready[port]);
+    assert property (dq_read_valid[port] |-> ##[0:15] lm_read_ready[port]);
   end
 
   // a packet is spliced within the splice bound of its last beat, tickets in order
@@ -207,27 +249,43 @@ module sbm_link_records_checker #(
 ) (
     input logic                                          clk,
     input logic                                          rst_n,
-    input logic [                       (1<<BANK_W)-1:0] bank_walk_grant,
-    input logic [                                  63:0] detach_grant,
+    input logic [                                   3:0] walk_request,
+    input logic [                                   3:0] walk_grant,
+    input logic [                   (1<<BANK_W)*4-1:0] bank_walk_grant,
+    input logic [                  (1<<BANK_W)*64-1:0] bank_detach_grant,
     input logic [(1<<BANK_W)*($clog2(WRITE_DEPTH)+1)-1:0] bank_count,
     input logic [(1<<BANK_W)*($clog2(WRITE_DEPTH)+1)-1:0] bank_push_count
 );
 
   localparam int BANKS = 1 << BANK_W;
+  localparam int LANES = 4;
   localparam int COUNT_W = $clog2(WRITE_DEPTH) + 1;
 
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  // one read a bank and a cycle, from the walk or one head advance
-  a_walk_one_bank :
-  assert property ($onehot0(bank_walk_grant));
-  a_reads_per_bank :
-  assert property ($countones(detach_grant) + $countones(bank_walk_grant) <= BANKS);
+  a_walk_granted :
+  assert property ((walk_grant & ~walk_request) == '0);
 
-  // a bank's write queue never overflows
+  // a walker is served by one bank at a time
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    wire [BANKS-1:0] lane_banks;
+    for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+      assign lane_banks[bank] = bank_walk_grant[bank*LANES+lane];
+    end
+    a_walk_one_bank :
+    assert property ($onehot0(lane_banks));
+  end
+
   for (genvar bank = 0; bank < BANKS; bank++) begin : g_bank
+    // one read a bank and a cycle, from one walker or one head advance
+    a_one_read :
+    assert property ($onehot0(
+        {bank_walk_grant[bank*LANES+:LANES], bank_detach_grant[bank*64+:64]}
+    ));
+
+    // a bank's write queue never overflows
     a_write_fits :
     assert property (bank_count[bank*COUNT_W+:COUNT_W] + bank_push_count[bank*COUNT_W+:COUNT_W]
         <= WRITE_DEPTH);
@@ -252,6 +310,10 @@ module sbm_link_walk_checker #(
     input logic              run_ready,
     input logic [CELL_W+1:0] run,
     input logic              detach_busy,
+    input logic              record_grant,
+    input logic              succ_read,
+    input logic              succ_loaded,
+    input logic              unlink_grant,
     input logic              unlink
 );
 
@@ -270,6 +332,12 @@ module sbm_link_walk_checker #(
   assert property (run_valid && !run_ready |=> run_valid && $stable(run));
   a_unlink_no_start :
   assert property (unlink |-> !detach_busy);
+  // the successor read and the unlink in consecutive cycles, a register
+  // successor only when granted
+  a_succ_read_unlinks :
+  assert property (record_grant && succ_read |=> succ_loaded && unlink);
+  a_unlink_granted :
+  assert property (unlink |-> succ_loaded || unlink_grant);
 
 endmodule
 

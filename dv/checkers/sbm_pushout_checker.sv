@@ -10,19 +10,22 @@ module sbm_pushout_checker #(
     input logic [2:0] push_count,
     input logic po_claim_afull,
     input logic [`SBM_QUEUES-1:0] po_queue_busy,
-    input logic po_walk_valid,
-    input logic lm_walk_ready,
-    input logic [`SBM_QUEUE_W-1:0] po_walk_queue,
-    input logic [4:0] po_walk_named,
-    input logic [6:0] po_walk_beyond,
-    input logic [$clog2(NUM_CELLS)-1:0] po_walk_first,
-    input logic [`SBM_SEQ_W-1:0] po_walk_seq,
-    input logic lm_walk_done,
-    input logic walking_reg,
-    input logic [`SBM_QUEUE_W-1:0] walk_queue_reg,
-    input logic lm_evict_run_valid,
-    input logic po_evict_run_ready,
-    input logic lm_evict_packet_valid,
+    input logic [`SBM_PIPES-1:0] po_walk_valid,
+    input logic [`SBM_PIPES-1:0] lm_walk_ready,
+    input logic [`SBM_PIPES*`SBM_QUEUE_W-1:0] po_walk_queue,
+    input logic [`SBM_PIPES*`SBM_NAMED_W-1:0] po_walk_named,
+    input logic [`SBM_PIPES*`SBM_BEYOND_W-1:0] po_walk_beyond,
+    input logic [`SBM_PIPES*$clog2(NUM_CELLS)-1:0] po_walk_first,
+    input logic [`SBM_PIPES*`SBM_SEQ_W-1:0] po_walk_seq,
+    input logic [`SBM_PIPES-1:0] lm_walk_done,
+    input logic [`SBM_PIPES-1:0] command_reg,
+    input logic [`SBM_PIPES-1:0] walking_reg,
+    input logic [`SBM_PIPES*`SBM_QUEUE_W-1:0] walk_queue_reg,
+    input logic [`SBM_PIPES-1:0] lm_evict_run_valid,
+    input logic [`SBM_PIPES-1:0] po_evict_run_ready,
+    input logic [`SBM_PIPES-1:0] lm_evict_packet_valid,
+    input logic [`SBM_PIPES*$clog2(NUM_CELLS)-1:0] lm_evict_packet_cell,
+    input logic [`SBM_PIPES*`SBM_PKT_CELLS_W-1:0] lm_evict_packet_cells,
     input logic [`SBM_PIPES-1:0] m_evict_valid,
     input logic [`SBM_PIPES*`SBM_QUEUE_W-1:0] m_evict_queue,
     input logic [`SBM_PIPES*$clog2(NUM_CELLS)-1:0] m_evict_cell,
@@ -35,12 +38,21 @@ module sbm_pushout_checker #(
     input logic po_free_valid,
     input logic [`SBM_FREE_W($clog2(NUM_CELLS))-1:0] po_free_run,
     input logic fc_po_free_ready,
-    input logic [7:0] released_reg,
-    input logic [7:0] run_count,
-    input logic run_full
+    input logic [`SBM_PIPE_W-1:0] free_pick,
+    input logic [`SBM_PIPES*8-1:0] packet_runs_reg,
+    input logic [`SBM_PIPES*8-1:0] released_reg,
+    input logic [`SBM_PIPES*8-1:0] run_count,
+    input logic [`SBM_PIPES-1:0] run_full
 );
 
+  localparam LANES = `SBM_PIPES;
+  localparam CW = $clog2(NUM_CELLS);
+  localparam QW = `SBM_QUEUE_W;
   localparam NW = `SBM_PKT_CELLS_W;
+  localparam NAMED_W = `SBM_NAMED_W;
+  localparam BEYOND_W = `SBM_BEYOND_W;
+  localparam SW = `SBM_SEQ_W;
+  localparam RUN_COUNT_W = 8;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -52,55 +64,149 @@ module sbm_pushout_checker #(
   a_claim_afull :
   assert property (po_claim_afull == (count_reg > 8));
 
-  // walk commands
-  a_walk_held :
-  assert property (po_walk_valid && !lm_walk_ready |=> po_walk_valid && $stable(
-      {po_walk_queue, po_walk_named, po_walk_beyond, po_walk_first, po_walk_seq}
-  ));
-  a_walk_wants_cells :
-  assert property (po_walk_valid |-> po_walk_named != 0 || po_walk_beyond != 0);
-  a_walk_named_range :
-  assert property (po_walk_valid |-> po_walk_named <= `SBM_WINDOW_PACKETS);
-  a_busy_is_walk :
-  assert property (po_queue_busy == (walking_reg ? 64'd1 << walk_queue_reg : 64'd0));
-  a_one_walk :
-  assert property (po_walk_valid |-> !walking_reg);
-  a_done_in_walk :
-  assert property (lm_walk_done |-> walking_reg && po_queue_busy[walk_queue_reg]);
-  a_packet_in_walk :
-  assert property (lm_evict_packet_valid |-> walking_reg);
+  // lanes and queues
+  logic [LANES-1:0] lane_used;
+  logic [`SBM_QUEUES-1:0] lanes_busy;
 
-  // events and reports, lane 0 only
+  always_comb begin
+    lane_used  = command_reg | walking_reg;
+    lanes_busy = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (walking_reg[lane]) lanes_busy[walk_queue_reg[lane*QW+:QW]] = 1'b1;
+    end
+  end
+
+  a_busy_is_lanes :
+  assert property (po_queue_busy == lanes_busy);
+  a_one_issue :
+  assert property ($onehot0(po_walk_valid & ~command_reg));
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    // walk commands
+    a_walk_held :
+    assert property (po_walk_valid[lane] && !lm_walk_ready[lane] |=> po_walk_valid[lane] && $stable(
+        {
+          po_walk_queue[lane*QW+:QW],
+          po_walk_named[lane*NAMED_W+:NAMED_W],
+          po_walk_beyond[lane*BEYOND_W+:BEYOND_W],
+          po_walk_first[lane*CW+:CW],
+          po_walk_seq[lane*SW+:SW]
+        }
+    ));
+    a_walk_wants_cells :
+    assert property (po_walk_valid[lane] |->
+        po_walk_named[lane*NAMED_W+:NAMED_W] != 0 || po_walk_beyond[lane*BEYOND_W+:BEYOND_W] != 0);
+    a_walk_named_range :
+    assert property (po_walk_valid[lane] |->
+        po_walk_named[lane*NAMED_W+:NAMED_W] <= `SBM_WINDOW_PACKETS);
+    a_walk_lane_queue :
+    assert property (po_walk_valid[lane] |=> walk_queue_reg[lane*QW+:QW] == $past(
+        po_walk_queue[lane*QW+:QW]
+    ));
+    a_one_walk :
+    assert property (po_walk_valid[lane] |-> !walking_reg[lane]);
+    a_done_in_walk :
+    assert property (lm_walk_done[lane] |->
+        walking_reg[lane] && po_queue_busy[walk_queue_reg[lane*QW+:QW]]);
+    a_packet_in_walk :
+    assert property (lm_evict_packet_valid[lane] |-> walking_reg[lane]);
+    a_run_in_walk :
+    assert property (lm_evict_run_valid[lane] |-> walking_reg[lane]);
+
+    // no two lanes on one queue, from the issue to the unlink
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_other
+      a_lanes_apart :
+      assert property (command_reg[lane] || walking_reg[lane] |->
+          !(command_reg[other] || walking_reg[other]) ||
+          walk_queue_reg[lane*QW+:QW] != walk_queue_reg[other*QW+:QW]);
+    end
+
+    // a new command names a queue no lane is on
+    for (genvar other = 0; other < LANES; other++) begin : g_taken
+      if (other != lane) begin : g_apart
+        a_walk_queue_free :
+        assert property (po_walk_valid[lane] && !command_reg[lane] |->
+            !(command_reg[other] || walking_reg[other]) ||
+            walk_queue_reg[other*QW+:QW] != po_walk_queue[lane*QW+:QW]);
+      end
+    end
+
+    // events and reports of the lane's own packet ends
+    a_event_packet :
+    assert property (m_evict_valid[lane] |-> m_evict_queue[lane*QW+:QW] == $past(
+        walk_queue_reg[lane*QW+:QW]
+    ) && m_evict_cell[lane*CW+:CW] == $past(
+        lm_evict_packet_cell[lane*CW+:CW]
+    ) && m_evict_cells[lane*NW+:NW] == $past(
+        lm_evict_packet_cells[lane*NW+:NW]
+    ));
+    a_event_cells_range :
+    assert property (m_evict_valid[lane] |->
+        m_evict_cells[lane*NW+:NW] >= 1 && m_evict_cells[lane*NW+:NW] <= `SBM_MAX_CELLS);
+    a_named_report_plain :
+    assert property (po_report_valid[lane] && !po_report_beyond[lane] |->
+        po_report_covered[lane*NW+:NW] == 0 && po_report_surplus[lane*NW+:NW] == 0);
+    a_beyond_report_sums :
+    assert property (po_report_valid[lane] && po_report_beyond[lane] |->
+        po_report_covered[lane*NW+:NW] + po_report_surplus[lane*NW+:NW] ==
+        m_evict_cells[lane*NW+:NW] && po_report_covered[lane*NW+:NW] != 0);
+
+    // runs, held until their packet's event
+    a_run_room :
+    assert property (lm_evict_run_valid[lane] && po_evict_run_ready[lane] |-> !run_full[lane]);
+    a_run_apart_from_event :
+    assert property (lm_evict_packet_valid[lane] |->
+        !(lm_evict_run_valid[lane] && po_evict_run_ready[lane]));
+    a_release_counts :
+    assert property (run_count[lane*RUN_COUNT_W+:RUN_COUNT_W] ==
+        packet_runs_reg[lane*RUN_COUNT_W+:RUN_COUNT_W] +
+        released_reg[lane*RUN_COUNT_W+:RUN_COUNT_W]);
+    a_release_at_event :
+    assert property (released_reg[lane*RUN_COUNT_W+:RUN_COUNT_W] > $past(
+        released_reg[lane*RUN_COUNT_W+:RUN_COUNT_W]
+    ) |-> $past(
+        lm_evict_packet_valid[lane]
+    ));
+  end
+
+  // one event per lane and cycle, a cycle after the lane's packet end
   a_event_follows_packet :
-  assert property (lm_evict_packet_valid |=> m_evict_valid == 4'b0001);
-  a_event_only_after_packet :
-  assert property (m_evict_valid[0] |-> $past(lm_evict_packet_valid));
-  a_upper_lanes_idle :
-  assert property (m_evict_valid[`SBM_PIPES-1:1] == '0);
-  a_event_queue :
-  assert property (m_evict_valid[0] |-> m_evict_queue[5:0] == $past(walk_queue_reg));
+  assert property (m_evict_valid == $past(lm_evict_packet_valid));
   a_report_matches_event :
   assert property (po_report_valid == m_evict_valid && po_report_queue == m_evict_queue);
-  a_event_cells_range :
-  assert property (m_evict_valid[0] |-> m_evict_cells[NW-1:0] >= 1 &&
-      m_evict_cells[NW-1:0] <= `SBM_MAX_CELLS);
-  a_named_report_plain :
-  assert property (po_report_valid[0] && !po_report_beyond[0] |->
-      po_report_covered[NW-1:0] == 0 && po_report_surplus[NW-1:0] == 0);
-  a_beyond_report_sums :
-  assert property (po_report_valid[0] && po_report_beyond[0] |->
-      po_report_covered[NW-1:0] + po_report_surplus[NW-1:0] == m_evict_cells[NW-1:0] &&
-      po_report_covered[NW-1:0] != 0);
 
-  // runs and frees
-  a_run_room :
-  assert property (lm_evict_run_valid && po_evict_run_ready |-> !run_full);
+  // frees of released runs
   a_free_held :
   assert property (po_free_valid && !fc_po_free_ready |=> po_free_valid && $stable(po_free_run));
   a_free_released :
-  assert property (po_free_valid |-> released_reg != 0);
-  a_released_buffered :
-  assert property (released_reg <= run_count);
+  assert property (po_free_valid |-> released_reg[free_pick*RUN_COUNT_W+:RUN_COUNT_W] != 0);
+
+  // a lane with released runs is passed over by at most three frees of other lanes
+  logic [LANES-1:0] release_waiting;
+  int passed_over[LANES];
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      release_waiting[lane] = released_reg[lane*RUN_COUNT_W+:RUN_COUNT_W] != 0 &&
+          run_count[lane*RUN_COUNT_W+:RUN_COUNT_W] != 0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n || !release_waiting[lane] ||
+          (po_free_valid && fc_po_free_ready && free_pick == lane)) begin
+        passed_over[lane] <= 0;
+      end else if (po_free_valid && fc_po_free_ready) begin
+        passed_over[lane] <= passed_over[lane] + 1;
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_turn
+    a_free_turns :
+    assert property (passed_over[lane] < LANES);
+  end
 
 endmodule
 

@@ -16,14 +16,17 @@ module sbm_link_mem_formal #(
     input logic [          1:0] start_request,
     input logic                 read_request,
     input logic                 walk_request,
+    input logic [          1:0] walk_lane,
     input logic                 walk_pick,
     input logic [NUM_CELLS-1:0] walk_mask,
     input logic [          6:0] walk_beyond,
     input logic [          4:0] walk_seq,
-    input logic                 run_ready
+    input logic [          3:0] run_ready
 );
 
   localparam int CELLS = NUM_CELLS;
+  localparam int LANES = 4;
+  localparam int READERS = LANES + 2;
   localparam int LEN_W = `SBM_LEN_W;
   localparam int SEQ_W = `SBM_SEQ_W;
   localparam int GHOST_SEQ_W = 5;
@@ -98,28 +101,29 @@ module sbm_link_mem_formal #(
   logic [GHOST_SEQ_W-1:0] commit_count       [    2];
   logic [GHOST_SEQ_W-1:0] splice_count       [    2];
 
-  // the claim, its walk and the packet under eviction
+  // the claim, and per lane its walk and the packet under eviction
   logic                   command_wait_reg;
+  logic [            1:0] command_lane_reg;
   logic                   command_pick_reg;
   logic [      CELLS-1:0] command_mask_reg;
   logic [            6:0] command_beyond_reg;
   logic [GHOST_SEQ_W-1:0] command_seq_reg;
-  logic                   walk_open_reg;
-  logic                   walk_queue_reg;
-  logic [            4:0] named_left_reg;
-  logic [            6:0] beyond_left_reg;
-  logic [GHOST_SEQ_W-1:0] walk_seq_reg;
-  logic                   runs_open_reg;
-  logic [     CELL_W-1:0] runs_owner_reg;
-  logic [            6:0] runs_cells_reg;
+  logic [      LANES-1:0] walk_open_reg;
+  logic                   walk_queue_reg     [LANES];
+  logic [            4:0] named_left_reg     [LANES];
+  logic [            6:0] beyond_left_reg    [LANES];
+  logic [GHOST_SEQ_W-1:0] walk_seq_reg       [LANES];
+  logic [      LANES-1:0] runs_open_reg;
+  logic [     CELL_W-1:0] runs_owner_reg     [LANES];
+  logic [            6:0] runs_cells_reg     [LANES];
   logic                   read_wait_reg;
 
   // logical contents of the record ram, as queued for writing
   logic [      REC_W-1:0] shadow_record      [CELLS];
   logic [      CELLS-1:0] shadow_written;
-  logic [            2:0] read_check_reg;
-  logic [            2:0] read_written_reg;
-  logic [      REC_W-1:0] read_expected_reg  [    3];
+  logic [    READERS-1:0] read_check_reg;
+  logic [    READERS-1:0] read_written_reg;
+  logic [      REC_W-1:0] read_expected_reg  [READERS];
 
   logic [            3:0] lm_append_ready;
 
@@ -168,14 +172,14 @@ module sbm_link_mem_formal #(
   logic [          7:0] lm_read_ready;
   logic [          7:0] lm_read_valid;
   logic [  8*RUN_W-1:0] lm_read_data;
-  logic                 po_walk_valid;
-  logic                 lm_walk_ready;
-  logic                 lm_walk_done;
-  logic                 lm_evict_run_valid;
-  logic [   FREE_W-1:0] lm_evict_run;
-  logic                 lm_evict_packet_valid;
-  logic [   CELL_W-1:0] lm_evict_packet_cell;
-  logic [          6:0] lm_evict_packet_cells;
+  logic [          3:0] po_walk_valid;
+  logic [          3:0] lm_walk_ready;
+  logic [          3:0] lm_walk_done;
+  logic [          3:0] lm_evict_run_valid;
+  logic [ 4*FREE_W-1:0] lm_evict_run;
+  logic [          3:0] lm_evict_packet_valid;
+  logic [ 4*CELL_W-1:0] lm_evict_packet_cell;
+  logic [         27:0] lm_evict_packet_cells;
   logic [          3:0] tr_append_valid;
   logic [          7:0] tr_append_count;
   logic [ 4*CELL_W-1:0] tr_append_cell0;
@@ -204,13 +208,31 @@ module sbm_link_mem_formal #(
     end
   end
 
-  // one walk at a time, its queue busy from the cycle after the command to
-  // the unlink, as the push-out engine holds it
+  // One command a cycle, on a free lane and a queue that no lane walks. A
+  // queue is busy from the cycle after its command to the unlink, as the
+  // push-out engine holds it. The walkers take commands independently, so
+  // commands of one cycle on two lanes meet nowhere that staggered ones do not.
   wire  [CELL_W-1:0] command_first;
   logic [       4:0] walk_named;
+  logic [       1:0] side_open;
+  logic [      63:0] queue_busy;
 
-  assign po_walk_valid = !init_reg && !walk_open_reg && walk_request;
-  assign po_queue_busy = walk_open_reg ? (64'd1 << queue_of(walk_queue_reg)) : 64'd0;
+  always @* begin
+    side_open  = '0;
+    queue_busy = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (walk_open_reg[lane]) begin
+        side_open[walk_queue_reg[lane]] = 1'b1;
+        queue_busy[queue_of(walk_queue_reg[lane])] = 1'b1;
+      end
+    end
+  end
+
+  wire command_valid = !init_reg && walk_request && !walk_open_reg[walk_lane] &&
+      !side_open[walk_pick];
+
+  assign po_walk_valid = command_valid ? (4'd1 << walk_lane) : 4'd0;
+  assign po_queue_busy = queue_busy;
 
   // record write queues of four, the least that holds one splice and one unlink
   sbm_link_mem #(
@@ -245,11 +267,11 @@ module sbm_link_mem_formal #(
       .lm_read_data         (lm_read_data),
       .po_walk_valid        (po_walk_valid),
       .lm_walk_ready        (lm_walk_ready),
-      .po_walk_queue        (queue_of(walk_pick)),
-      .po_walk_named        (walk_named),
-      .po_walk_beyond       (walk_beyond),
-      .po_walk_first        (command_first),
-      .po_walk_seq          ({11'd0, walk_seq}),
+      .po_walk_queue        ({4{queue_of(walk_pick)}}),
+      .po_walk_named        ({4{walk_named}}),
+      .po_walk_beyond       ({4{walk_beyond}}),
+      .po_walk_first        ({4{command_first}}),
+      .po_walk_seq          ({4{11'd0, walk_seq}}),
       .lm_walk_done         (lm_walk_done),
       .lm_evict_run_valid   (lm_evict_run_valid),
       .po_evict_run_ready   (run_ready),
@@ -275,23 +297,34 @@ module sbm_link_mem_formal #(
   wire [   REC_W-1:0] push_succ_record = dut.u_queues.succ_record;
   wire [  CELL_W-1:0] push_tail_cell = dut.u_queues.before_tail;
   wire [   REC_W-1:0] push_tail_record = dut.u_queues.old_tail_record;
-  // record reads: the walk's, and the head advances of both queues
-  wire [         2:0] record_read = {
+  // record reads: the walkers', and the head advances of both queues
+  wire [READERS-1:0] record_read = {
     dut.u_queues.detach_grant[QUEUE_B],
     dut.u_queues.detach_grant[QUEUE_A],
     dut.u_queues.walk_read_grant
   };
-  wire [  CELL_W-1:0] record_read_addr                                  [3];
-  wire [   REC_W-1:0] record_read_data                                  [3];
+  wire [  CELL_W-1:0] record_read_addr                                  [READERS];
+  wire [   REC_W-1:0] record_read_data                                  [READERS];
   wire [64*CELL_W-1:0] detach_addr = dut.u_queues.detach_addr;
   wire [64*REC_W-1:0] detach_record = dut.u_queues.detach_head_record;
+  wire [LANES*CELL_W-1:0] walk_read_addr = dut.u_queues.walk_read_addr;
+  wire [LANES*REC_W-1:0] walk_read_data = dut.u_queues.record_read_data;
 
-  assign record_read_addr[0] = dut.u_queues.walk_read_addr;
-  assign record_read_addr[1] = detach_addr[QUEUE_A*CELL_W+:CELL_W];
-  assign record_read_addr[2] = detach_addr[QUEUE_B*CELL_W+:CELL_W];
-  assign record_read_data[0] = dut.u_queues.record_read_data;
-  assign record_read_data[1] = detach_record[QUEUE_A*REC_W+:REC_W];
-  assign record_read_data[2] = detach_record[QUEUE_B*REC_W+:REC_W];
+  // successor reads and the write queues of the record banks
+  localparam int RECORD_BANKS = 1 << `SBM_LINK_BANK_W(CELL_W);
+  localparam int RECORD_COUNT_W = 3;
+  wire [LANES-1:0] succ_granted = dut.walk_record_grant & dut.walk_succ_read;
+  wire [RECORD_BANKS*RECORD_COUNT_W-1:0] record_count = dut.u_queues.u_records.bank_count;
+  wire [RECORD_BANKS*RECORD_COUNT_W-1:0] record_push_count = dut.u_queues.u_records.bank_push_count;
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_walk_read
+    assign record_read_addr[lane] = walk_read_addr[lane*CELL_W+:CELL_W];
+    assign record_read_data[lane] = walk_read_data[lane*REC_W+:REC_W];
+  end
+  assign record_read_addr[LANES]   = detach_addr[QUEUE_A*CELL_W+:CELL_W];
+  assign record_read_addr[LANES+1] = detach_addr[QUEUE_B*CELL_W+:CELL_W];
+  assign record_read_data[LANES]   = detach_record[QUEUE_A*REC_W+:REC_W];
+  assign record_read_data[LANES+1] = detach_record[QUEUE_B*REC_W+:REC_W];
   wire [  CELL_W-1:0] head_cell                                         [2];
   wire [   REC_W-1:0] head_record                                       [2];
   wire [  CELL_W-1:0] tail_cell                                         [2];
@@ -400,10 +433,11 @@ module sbm_link_mem_formal #(
     assume (!walk_request);
 `endif
     if (command_wait_reg) begin
-      assume (walk_request && walk_pick == command_pick_reg && walk_mask == command_mask_reg);
+      assume (walk_request && walk_lane == command_lane_reg && walk_pick == command_pick_reg);
+      assume (walk_mask == command_mask_reg);
       assume (walk_beyond == command_beyond_reg && walk_seq == command_seq_reg);
     end
-    if (po_walk_valid) begin
+    if (command_valid) begin
       assume (walk_seq <= commit_count[walk_pick]);
       assume (walk_mask != '0 || walk_beyond != '0);
       assume ((walk_mask & ~claimable) == '0);
@@ -415,38 +449,61 @@ module sbm_link_mem_formal #(
     end
   end
 
-  // the walk's next packet: the newest listed packet committed before S
-  logic [CELLS-1:0] walk_candidate;
-  logic [CELLS-1:0] walk_expected;
+  // the next packet of a queue's walk: the newest listed packet committed
+  // before S of the lane that walks the queue
+  logic [GHOST_SEQ_W-1:0] side_seq[2];
+  logic [      CELLS-1:0] walk_candidate[2];
+  logic [      CELLS-1:0] walk_expected[2];
 
   always @* begin
-    for (int slot = 0; slot < CELLS; slot++) begin
-      walk_candidate[slot] = listed[walk_queue_reg][slot] && (packet_seq[slot] < walk_seq_reg);
+    side_seq[0] = '0;
+    side_seq[1] = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (walk_open_reg[lane]) side_seq[walk_queue_reg[lane]] = walk_seq_reg[lane];
     end
-    for (int slot = 0; slot < CELLS; slot++) begin
-      walk_expected[slot] = walk_candidate[slot] &&
-          ((walk_candidate & ~below[slot]) == (CELLS'(1) << slot));
+    for (int side = 0; side < 2; side++) begin
+      for (int slot = 0; slot < CELLS; slot++) begin
+        walk_candidate[side][slot] = listed[side][slot] && (packet_seq[slot] < side_seq[side]);
+      end
+      for (int slot = 0; slot < CELLS; slot++) begin
+        walk_expected[side][slot] = walk_candidate[side][slot] &&
+            ((walk_candidate[side] & ~below[slot]) == (CELLS'(1) << slot));
+      end
     end
   end
 
-  // evicted runs and packets
-  wire  [CELL_W-1:0] run_first = lm_evict_run[CELL_W-1:0];
-  wire  [       1:0] run_extra = lm_evict_run[CELL_W+:2];
-  wire               run_take = lm_evict_run_valid && run_ready;
-  wire  [CELL_W-1:0] run_owner = runs_open_reg ? runs_owner_reg : cell_owner[run_first];
-  logic [ CELLS-1:0] run_cells;
+  // evicted runs and packets, per lane
+  logic [ LANES-1:0] run_take;
+  logic [CELL_W-1:0] run_first[LANES];
+  logic [       1:0] run_extra[LANES];
+  logic [CELL_W-1:0] run_owner[LANES];
+  logic [ CELLS-1:0] run_cells[LANES];
+  logic [ CELLS-1:0] returned_now;
+  logic [CELL_W-1:0] evict_cell[LANES];
+  logic [       6:0] evict_cells[LANES];
+  logic [ LANES-1:0] evict_named;
+  logic [       6:0] evict_cover[LANES];
 
   always @* begin
-    run_cells = '0;
-    for (int step = 0; step < 4; step++) begin
-      if (step <= run_extra) run_cells = run_cells | (CELLS'(1) << (run_first + CELL_W'(step)));
+    returned_now = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      run_first[lane] = lm_evict_run[lane*FREE_W+:CELL_W];
+      run_extra[lane] = lm_evict_run[lane*FREE_W+CELL_W+:2];
+      run_take[lane] = lm_evict_run_valid[lane] && run_ready[lane];
+      run_owner[lane] = runs_open_reg[lane] ? runs_owner_reg[lane] : cell_owner[run_first[lane]];
+      run_cells[lane] = '0;
+      for (int step = 0; step < 4; step++) begin
+        if (step <= run_extra[lane])
+          run_cells[lane] = run_cells[lane] | (CELLS'(1) << (run_first[lane] + CELL_W'(step)));
+      end
+      if (run_take[lane]) returned_now = returned_now | run_cells[lane];
+      evict_cell[lane] = lm_evict_packet_cell[lane*CELL_W+:CELL_W];
+      evict_cells[lane] = 7'(packet_cells[evict_cell[lane]]);
+      evict_named[lane] = (named_left_reg[lane] != '0);
+      evict_cover[lane] = (evict_cells[lane] < beyond_left_reg[lane]) ? evict_cells[lane] :
+          beyond_left_reg[lane];
     end
   end
-
-  wire [CELL_W-1:0] evict_cell = lm_evict_packet_cell;
-  wire [       6:0] evict_cells = 7'(packet_cells[evict_cell]);
-  wire              evict_named = (named_left_reg != '0);
-  wire [       6:0] evict_cover = (evict_cells < beyond_left_reg) ? evict_cells : beyond_left_reg;
 
   // ghost updates
   always @(posedge clk) begin
@@ -465,8 +522,8 @@ module sbm_link_mem_formal #(
         splice_count[side] <= '0;
       end
       command_wait_reg <= 1'b0;
-      walk_open_reg <= 1'b0;
-      runs_open_reg <= 1'b0;
+      walk_open_reg <= '0;
+      runs_open_reg <= '0;
       read_wait_reg <= 1'b0;
       read_check_reg <= '0;
     end else begin
@@ -522,39 +579,43 @@ module sbm_link_mem_formal #(
       end
 
       // claims and walks
-      command_wait_reg <= po_walk_valid && !lm_walk_ready;
+      command_wait_reg <= command_valid && !lm_walk_ready[walk_lane];
+      command_lane_reg <= walk_lane;
       command_pick_reg <= walk_pick;
       command_mask_reg <= walk_mask;
       command_beyond_reg <= walk_beyond;
       command_seq_reg <= walk_seq;
-      if (po_walk_valid && lm_walk_ready) begin
-        walk_open_reg <= 1'b1;
-        walk_queue_reg <= walk_pick;
-        named_left_reg <= walk_named;
-        beyond_left_reg <= walk_beyond;
-        walk_seq_reg <= walk_seq;
-      end
+      cell_returned <= cell_returned | returned_now;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (po_walk_valid[lane] && lm_walk_ready[lane]) begin
+          walk_open_reg[lane] <= 1'b1;
+          walk_queue_reg[lane] <= walk_pick;
+          named_left_reg[lane] <= walk_named;
+          beyond_left_reg[lane] <= walk_beyond;
+          walk_seq_reg[lane] <= walk_seq;
+        end
 
-      if (run_take) begin
-        runs_open_reg  <= 1'b1;
-        runs_owner_reg <= run_owner;
-        runs_cells_reg <= (runs_open_reg ? runs_cells_reg : 7'd0) + 7'(run_extra) + 7'd1;
-        cell_returned  <= cell_returned | run_cells;
-      end
+        if (run_take[lane]) begin
+          runs_open_reg[lane]  <= 1'b1;
+          runs_owner_reg[lane] <= run_owner[lane];
+          runs_cells_reg[lane] <= (runs_open_reg[lane] ? runs_cells_reg[lane] : 7'd0) +
+              7'(run_extra[lane]) + 7'd1;
+        end
 
-      if (lm_evict_packet_valid) begin
-        runs_open_reg <= 1'b0;
-        packet_state[evict_cell] <= PACKET_EVICTED;
-        if (evict_named) named_left_reg <= named_left_reg - 1'b1;
-        else beyond_left_reg <= beyond_left_reg - evict_cover;
-        for (int slot = 0; slot < CELLS; slot++) begin
-          if (cell_used[slot] && cell_owner[slot] == evict_cell) begin
-            cell_used[slot] <= 1'b0;
+        if (lm_evict_packet_valid[lane]) begin
+          runs_open_reg[lane] <= 1'b0;
+          packet_state[evict_cell[lane]] <= PACKET_EVICTED;
+          if (evict_named[lane]) named_left_reg[lane] <= named_left_reg[lane] - 1'b1;
+          else beyond_left_reg[lane] <= beyond_left_reg[lane] - evict_cover[lane];
+          for (int slot = 0; slot < CELLS; slot++) begin
+            if (cell_used[slot] && cell_owner[slot] == evict_cell[lane]) begin
+              cell_used[slot] <= 1'b0;
+            end
           end
         end
-      end
 
-      if (lm_walk_done) walk_open_reg <= 1'b0;
+        if (lm_walk_done[lane]) walk_open_reg[lane] <= 1'b0;
+      end
 
       // a dequeue port's run read, held until taken
       read_wait_reg <= read_valid && !lm_read_ready[0];
@@ -572,7 +633,7 @@ module sbm_link_mem_formal #(
         shadow_record[push_tail_cell]  <= push_tail_record;
         shadow_written[push_tail_cell] <= 1'b1;
       end
-      for (int reader = 0; reader < 3; reader++) begin
+      for (int reader = 0; reader < READERS; reader++) begin
         read_check_reg[reader] <= record_read[reader];
         read_written_reg[reader] <= shadow_written[record_read_addr[reader]];
         read_expected_reg[reader] <= shadow_record[record_read_addr[reader]];
@@ -614,41 +675,52 @@ module sbm_link_mem_formal #(
 `endif
 
 `ifdef CHECK_WALK
-      // runs, events and the unlink belong to the open walk
-      if (lm_evict_run_valid) assert (walk_open_reg);
-      if (run_take) begin
-        assert ((run_cells & ~cell_used) == '0);
-        assert ((run_cells & cell_returned) == '0);
-        for (int slot = 0; slot < CELLS; slot++) begin
-          if (run_cells[slot]) assert (cell_owner[slot] == run_owner);
+      // runs, events and the unlink belong to the open walk of their lane
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lm_evict_run_valid[lane]) assert (walk_open_reg[lane]);
+        if (run_take[lane]) begin
+          assert ((run_cells[lane] & ~cell_used) == '0);
+          assert ((run_cells[lane] & cell_returned) == '0);
+          for (int slot = 0; slot < CELLS; slot++) begin
+            if (run_cells[lane][slot]) assert (cell_owner[slot] == run_owner[lane]);
+          end
+          assert (packet_state[run_owner[lane]] == PACKET_SPLICED);
+          assert (packet_queue[run_owner[lane]] == walk_queue_reg[lane]);
+          assert (packet_seq[run_owner[lane]] < walk_seq_reg[lane]);
         end
-        assert (packet_state[run_owner] == PACKET_SPLICED);
-        assert (packet_queue[run_owner] == walk_queue_reg);
-        assert (packet_seq[run_owner] < walk_seq_reg);
+
+        if (lm_evict_packet_valid[lane]) begin
+          assert (walk_open_reg[lane]);
+          // a started packet is never walked
+          assert (packet_state[evict_cell[lane]] != PACKET_STARTED);
+          // nor one committed at or after S
+          assert (packet_seq[evict_cell[lane]] < walk_seq_reg[lane]);
+          // the newest listed packet below S, whole
+          assert (walk_expected[walk_queue_reg[lane]][evict_cell[lane]]);
+          assert (lm_evict_packet_cells[lane*7+:7] == evict_cells[lane]);
+          assert (runs_open_reg[lane] && runs_owner_reg[lane] == evict_cell[lane] &&
+                  runs_cells_reg[lane] == evict_cells[lane]);
+          // named packets first, then beyond packets while cells are uncovered
+          if (!evict_named[lane]) assert (beyond_left_reg[lane] != '0);
+        end
+
+        if (lm_walk_done[lane]) begin
+          assert (walk_open_reg[lane]);
+          assert (named_left_reg[lane] == '0 && beyond_left_reg[lane] == '0);
+          assert (unlink && unlink_queue == queue_of(walk_queue_reg[lane]));
+        end
       end
 
-      if (lm_evict_packet_valid) begin
-        assert (walk_open_reg);
-        // a started packet is never walked
-        assert (packet_state[evict_cell] != PACKET_STARTED);
-        // nor one committed at or after S
-        assert (packet_seq[evict_cell] < walk_seq_reg);
-        // the newest listed packet below S, whole
-        assert (walk_expected[evict_cell]);
-        assert (lm_evict_packet_cells == evict_cells);
-        assert (runs_open_reg && runs_owner_reg == evict_cell && runs_cells_reg == evict_cells);
-        // named packets first, then beyond packets while cells are uncovered
-        if (!evict_named) assert (beyond_left_reg != '0);
+      // runs of two lanes never share a cell
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int other = lane + 1; other < LANES; other++) begin
+          if (run_take[lane] && run_take[other]) assert ((run_cells[lane] & run_cells[other]) == '0);
+        end
       end
 
-      if (lm_walk_done) begin
-        assert (walk_open_reg);
-        assert (named_left_reg == '0 && beyond_left_reg == '0);
-      end
-
-      // head advance, unlink and splice in one cycle
+      // one unlink a cycle, apart from the head advance of its queue
+      assert ((lm_walk_done & (lm_walk_done - 1'b1)) == '0 && unlink == (lm_walk_done != '0));
       if (unlink) begin
-        assert (unlink_queue == queue_of(walk_queue_reg));
         assert (!pending[unlink_queue]);
         assert (!(start_request[0] && unlink_queue == QUEUE_A));
         assert (!(start_request[1] && unlink_queue == QUEUE_B));
@@ -659,7 +731,7 @@ module sbm_link_mem_formal #(
 `ifdef CHECK_ENDS
       // settled queues: head and tail name the oldest and newest listed packets
       for (int side = 0; side < 2; side++) begin
-        if (!pending[queue_of(side[0])] && !(walk_open_reg && walk_queue_reg == side[0])) begin
+        if (!pending[queue_of(side[0])] && !side_open[side]) begin
           assert (present[queue_of(side[0])] == (listed[side] != '0));
           for (int slot = 0; slot < CELLS; slot++) begin
             if (oldest[side][slot]) assert (head_cell[side] == CELL_W'(slot));
@@ -671,8 +743,16 @@ module sbm_link_mem_formal #(
 `endif
 
 `ifdef CHECK_LINKS
+      // one successor read a cycle, never beside an unlink, and room for every write
+      assert ((succ_granted & (succ_granted - 1'b1)) == '0);
+      if (succ_granted != '0) assert (lm_walk_done == '0);
+      for (int bank = 0; bank < RECORD_BANKS; bank++) begin
+        assert (record_count[bank*RECORD_COUNT_W+:RECORD_COUNT_W] +
+            record_push_count[bank*RECORD_COUNT_W+:RECORD_COUNT_W] <= 4);
+      end
+
       // record reads return what was written
-      for (int reader = 0; reader < 3; reader++) begin
+      for (int reader = 0; reader < READERS; reader++) begin
         if (read_check_reg[reader]) begin
           assert (read_written_reg[reader]);
           assert (record_read_data[reader] == read_expected_reg[reader]);
@@ -681,7 +761,7 @@ module sbm_link_mem_formal #(
 
       // settled queues: every record links its neighbours
       for (int side = 0; side < 2; side++) begin
-        if (!pending[queue_of(side[0])] && !(walk_open_reg && walk_queue_reg == side[0])) begin
+        if (!pending[queue_of(side[0])] && !side_open[side]) begin
           for (int slot = 0; slot < CELLS; slot++) begin
             if (listed[side][slot]) begin
               logic [REC_W-1:0] record;
@@ -703,17 +783,36 @@ module sbm_link_mem_formal #(
 
 `ifdef CHECK_COVER
   // meetings the bound must reach
+  wire [LANES-1:0] newest_spliced = {
+    dut.g_walk[3].u_walk.newest_spliced,
+    dut.g_walk[2].u_walk.newest_spliced,
+    dut.g_walk[1].u_walk.newest_spliced,
+    dut.g_walk[0].u_walk.newest_spliced
+  };
+  wire [LANES-1:0] walk_waiting = {
+    dut.g_walk[3].u_walk.state_reg == 4'd1 && dut.g_walk[3].u_walk.detach_busy,
+    dut.g_walk[2].u_walk.state_reg == 4'd1 && dut.g_walk[2].u_walk.detach_busy,
+    dut.g_walk[1].u_walk.state_reg == 4'd1 && dut.g_walk[1].u_walk.detach_busy,
+    dut.g_walk[0].u_walk.state_reg == 4'd1 && dut.g_walk[0].u_walk.detach_busy
+  };
+
   always @* begin
     if (!init_reg && rst_n) begin
       cover (splice && unlink && splice_queue == unlink_queue);
       cover (splice && detach_apply[splice_queue]);
       cover (splice && (|detach_apply) && unlink);
       cover (unlink && dut.u_queues.succ_is_tail && splice && splice_queue == unlink_queue);
-      cover (lm_evict_packet_valid && !evict_named && evict_cells > beyond_left_reg);
-      cover (dut.u_walk.newest_spliced);
-      cover (po_walk_valid && start_request[walk_pick]);
-      cover (dut.u_walk.state_reg == 4'd1 && dut.u_walk.detach_busy);
-      cover (po_walk_valid && walk_mask == '0);
+      for (int lane = 0; lane < LANES; lane++) begin
+        cover (lm_evict_packet_valid[lane] && !evict_named[lane] &&
+               evict_cells[lane] > beyond_left_reg[lane]);
+      end
+      cover (|newest_spliced);
+      cover (command_valid && start_request[walk_pick]);
+      cover (|walk_waiting);
+      cover (command_valid && walk_mask == '0);
+      // two walks at once, evicting in one cycle; unlinks that wait for one
+      // another come later than the bound and are counted in simulation
+      cover (lm_evict_packet_valid[0] && lm_evict_packet_valid[3]);
     end
   end
 `endif

@@ -22,21 +22,21 @@ module sbm_link_mem_sva #(
     input logic [64*CELL_W-1:0] lm_head_first_cell,
     input logic [     64*7-1:0] lm_head_cells,
 
-    input logic              po_walk_valid,
-    input logic              lm_walk_ready,
-    input logic [       5:0] po_walk_queue,
-    input logic [       4:0] po_walk_named,
-    input logic [       6:0] po_walk_beyond,
-    input logic [CELL_W-1:0] po_walk_first,
-    input logic [      15:0] po_walk_seq,
-    input logic              lm_walk_done,
+    input logic [         3:0] po_walk_valid,
+    input logic [         3:0] lm_walk_ready,
+    input logic [        23:0] po_walk_queue,
+    input logic [        19:0] po_walk_named,
+    input logic [        27:0] po_walk_beyond,
+    input logic [4*CELL_W-1:0] po_walk_first,
+    input logic [        63:0] po_walk_seq,
+    input logic [         3:0] lm_walk_done,
 
-    input logic              lm_evict_run_valid,
-    input logic              po_evict_run_ready,
-    input logic [CELL_W+1:0] lm_evict_run,
-    input logic              lm_evict_packet_valid,
-    input logic [CELL_W-1:0] lm_evict_packet_cell,
-    input logic [       6:0] lm_evict_packet_cells,
+    input logic [           3:0] lm_evict_run_valid,
+    input logic [           3:0] po_evict_run_ready,
+    input logic [4*CELL_W+7:0] lm_evict_run,
+    input logic [           3:0] lm_evict_packet_valid,
+    input logic [  4*CELL_W-1:0] lm_evict_packet_cell,
+    input logic [          27:0] lm_evict_packet_cells,
 
     input logic              splice,
     input logic [       5:0] splice_queue,
@@ -61,9 +61,12 @@ module sbm_link_mem_sva #(
     input logic [ REC_W-1:0] push_succ_record,
     input logic [CELL_W-1:0] push_tail_cell,
     input logic [ REC_W-1:0] push_tail_record,
-    input logic                walk_read,
-    input logic [  CELL_W-1:0] walk_read_addr,
-    input logic [   REC_W-1:0] walk_read_data,
+    input logic [         3:0] unlink_request,
+    input logic [         3:0] unlink_grant,
+    input logic [         3:0] read_held,
+    input logic [         3:0] walk_read,
+    input logic [4*CELL_W-1:0] walk_read_addr,
+    input logic [ 4*REC_W-1:0] walk_read_data,
     input logic [        63:0] detach_read,
     input logic [64*CELL_W-1:0] detach_read_addr,
     input logic [ 64*REC_W-1:0] detach_read_data
@@ -71,6 +74,8 @@ module sbm_link_mem_sva #(
 
   localparam int CELLS = NUM_CELLS;
   localparam int QUEUES = 64;
+  localparam int LANES = 4;
+  localparam int FREE_W = CELL_W + 2;
   localparam int LEN_W = `SBM_LEN_W;
   localparam int SEQ_W = `SBM_SEQ_W;
 
@@ -121,29 +126,29 @@ module sbm_link_mem_sva #(
   logic [CELL_W-1:0] expected_head          [QUEUES];
   logic [CELL_W-1:0] expected_tail          [QUEUES];
   logic [QUEUES-1:0] expected_any;
-  logic              walk_expected_valid;
-  logic [CELL_W-1:0] walk_expected_cell;
+  logic [ LANES-1:0] walk_expected_valid;
+  logic [CELL_W-1:0] walk_expected_cell     [ LANES];
 
-  // the walk and the packet under eviction
-  logic              walk_open;
-  logic [       5:0] walk_queue;
-  logic [       4:0] named_left;
-  logic [       6:0] beyond_left;
-  logic [ SEQ_W-1:0] walk_seq;
-  logic              runs_open;
-  logic [CELL_W-1:0] runs_owner;
-  logic [       6:0] runs_cells;
+  // per lane: the walk and the packet under eviction
+  logic [ LANES-1:0] walk_open;
+  logic [       5:0] walk_queue             [ LANES];
+  logic [       4:0] named_left             [ LANES];
+  logic [       6:0] beyond_left            [ LANES];
+  logic [ SEQ_W-1:0] walk_seq               [ LANES];
+  logic [ LANES-1:0] runs_open;
+  logic [CELL_W-1:0] runs_owner             [ LANES];
+  logic [       6:0] runs_cells             [ LANES];
 
   // logical contents of the record ram, as queued for writing
   logic [ REC_W-1:0] shadow_record          [ CELLS];
   logic [ CELLS-1:0] shadow_written;
-  logic [    QUEUES:0] read_check;
-  logic [    QUEUES:0] read_written;
-  logic [ REC_W-1:0] read_expected[QUEUES+1];
+  logic [QUEUES+LANES-1:0] read_check;
+  logic [QUEUES+LANES-1:0] read_written;
+  logic [     REC_W-1:0] read_expected[QUEUES+LANES];
 
   // results of the cycle's list walk and command check
   logic [QUEUES-1:0] links_bad;
-  logic              command_legal;
+  logic [ LANES-1:0] command_legal;
 
   // counts for the report
   int                walks = 0;
@@ -151,6 +156,12 @@ module sbm_link_mem_sva #(
   int                meet_splice_unlink = 0;
   int                meet_splice_detach = 0;
   int                meet_all = 0;
+  int                walks_together = 0;
+  int                evictions_together = 0;
+  int                unlinks_held = 0;
+  int                reads_held = 0;
+  int                reads_together = 0;
+  int                evictions_most = 0;
 
   // starts granted this cycle, by queue
   logic [QUEUES-1:0] granted;
@@ -163,31 +174,52 @@ module sbm_link_mem_sva #(
   end
 
   // queues whose list is not settled: a start or a walk is under way
-  wire  [QUEUES-1:0] walking = walk_open ? (64'd1 << walk_queue) : 64'd0;
-  wire  [QUEUES-1:0] settled = ~pending & ~walking;
-
-  // evicted run
-  wire  [CELL_W-1:0] run_first = lm_evict_run[CELL_W-1:0];
-  wire  [       1:0] run_extra = lm_evict_run[CELL_W+:2];
-  wire               run_take = lm_evict_run_valid && po_evict_run_ready;
-  wire  [CELL_W-1:0] run_owner = runs_open ? runs_owner : cell_owner[run_first];
-  logic              run_ok;
+  logic [QUEUES-1:0] walking;
 
   always_comb begin
-    run_ok = (packet_state[run_owner] == PACKET_SPLICED) &&
-        (packet_queue[run_owner] == walk_queue) && seq_before(packet_seq[run_owner], walk_seq);
-    for (int step = 0; step < 4; step++) begin
-      logic [CELL_W-1:0] slot;
-      slot = run_first + CELL_W'(step);
-      if (step <= run_extra) begin
-        run_ok = run_ok && cell_used[slot] && !cell_returned[slot] && (cell_owner[slot] == run_owner);
-      end
+    walking = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (walk_open[lane]) walking[walk_queue[lane]] = 1'b1;
     end
   end
 
-  wire evict_named = (named_left != '0);
-  wire [6:0] evict_cells = packet_cells[lm_evict_packet_cell];
-  wire [6:0] evict_cover = (evict_cells < beyond_left) ? evict_cells : beyond_left;
+  wire  [QUEUES-1:0] settled = ~pending & ~walking;
+
+  // per lane: the evicted run and packet
+  wire  [ LANES-1:0] run_take = lm_evict_run_valid & po_evict_run_ready;
+  wire  [ LANES-1:0] walk_issue = po_walk_valid & lm_walk_ready;
+  logic [CELL_W-1:0] run_first              [ LANES];
+  logic [       1:0] run_extra              [ LANES];
+  logic [CELL_W-1:0] run_owner              [ LANES];
+  logic [ LANES-1:0] run_ok;
+  logic [CELL_W-1:0] evict_cell             [ LANES];
+  logic [       6:0] evict_cells            [ LANES];
+  logic [       6:0] evict_cover            [ LANES];
+  logic [ LANES-1:0] evict_named;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      run_first[lane] = lm_evict_run[lane*FREE_W+:CELL_W];
+      run_extra[lane] = lm_evict_run[lane*FREE_W+CELL_W+:2];
+      run_owner[lane] = runs_open[lane] ? runs_owner[lane] : cell_owner[run_first[lane]];
+      run_ok[lane] = (packet_state[run_owner[lane]] == PACKET_SPLICED) &&
+          (packet_queue[run_owner[lane]] == walk_queue[lane]) &&
+          seq_before(packet_seq[run_owner[lane]], walk_seq[lane]);
+      for (int step = 0; step < 4; step++) begin
+        logic [CELL_W-1:0] slot;
+        slot = run_first[lane] + CELL_W'(step);
+        if (step <= run_extra[lane]) begin
+          run_ok[lane] = run_ok[lane] && cell_used[slot] && !cell_returned[slot] &&
+              (cell_owner[slot] == run_owner[lane]);
+        end
+      end
+      evict_cell[lane] = lm_evict_packet_cell[lane*CELL_W+:CELL_W];
+      evict_cells[lane] = packet_cells[evict_cell[lane]];
+      evict_cover[lane] = (evict_cells[lane] < beyond_left[lane]) ? evict_cells[lane] :
+          beyond_left[lane];
+      evict_named[lane] = (named_left[lane] != '0);
+    end
+  end
 
   // per queue: the listed packets and the committed ones, in commit order
   int unsigned listed[QUEUES][$];
@@ -229,10 +261,10 @@ module sbm_link_mem_sva #(
         committed[queue].delete();
       end
       expected_any <= '0;
-      walk_open <= 1'b0;
-      runs_open <= 1'b0;
+      walk_open <= '0;
+      runs_open <= '0;
       read_check <= '0;
-      walk_expected_valid <= 1'b0;
+      walk_expected_valid <= '0;
     end else begin
       logic [ SEQ_W-1:0] commits [QUEUES];
       logic [QUEUES-1:0] touched;
@@ -294,39 +326,42 @@ module sbm_link_mem_sva #(
         end
       end
 
-      // walks
-      if (po_walk_valid && lm_walk_ready) begin
-        walk_open <= 1'b1;
-        walk_queue <= po_walk_queue;
-        named_left <= po_walk_named;
-        beyond_left <= po_walk_beyond;
-        walk_seq <= po_walk_seq;
-        walks++;
-      end
-
-      if (run_take) begin
-        runs_open  <= 1'b1;
-        runs_owner <= run_owner;
-        runs_cells <= (runs_open ? runs_cells : 7'd0) + 7'(run_extra) + 7'd1;
-        for (int step = 0; step < 4; step++) begin
-          if (step <= run_extra) cell_returned[run_first+CELL_W'(step)] <= 1'b1;
+      // walks, lane by lane
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (walk_issue[lane]) begin
+          walk_open[lane] <= 1'b1;
+          walk_queue[lane] <= po_walk_queue[lane*6+:6];
+          named_left[lane] <= po_walk_named[lane*5+:5];
+          beyond_left[lane] <= po_walk_beyond[lane*7+:7];
+          walk_seq[lane] <= po_walk_seq[lane*SEQ_W+:SEQ_W];
+          walks++;
         end
-      end
 
-      if (lm_evict_packet_valid) begin
-        runs_open <= 1'b0;
-        packet_state[lm_evict_packet_cell] <= PACKET_EVICTED;
-        if (evict_named) named_left <= named_left - 1'b1;
-        else beyond_left <= beyond_left - evict_cover;
-        for (int slot = 0; slot < CELLS; slot++) begin
-          if (cell_used[slot] && cell_owner[slot] == lm_evict_packet_cell) cell_used[slot] <= 1'b0;
+        if (run_take[lane]) begin
+          runs_open[lane]  <= 1'b1;
+          runs_owner[lane] <= run_owner[lane];
+          runs_cells[lane] <= (runs_open[lane] ? runs_cells[lane] : 7'd0) +
+              7'(run_extra[lane]) + 7'd1;
+          for (int step = 0; step < 4; step++) begin
+            if (step <= run_extra[lane]) cell_returned[run_first[lane]+CELL_W'(step)] <= 1'b1;
+          end
         end
-        drop(walk_queue, lm_evict_packet_cell);
-        touched[walk_queue] = 1'b1;
-        evictions++;
-      end
 
-      if (lm_walk_done) walk_open <= 1'b0;
+        if (lm_evict_packet_valid[lane]) begin
+          runs_open[lane] <= 1'b0;
+          packet_state[evict_cell[lane]] <= PACKET_EVICTED;
+          if (evict_named[lane]) named_left[lane] <= named_left[lane] - 1'b1;
+          else beyond_left[lane] <= beyond_left[lane] - evict_cover[lane];
+          for (int slot = 0; slot < CELLS; slot++) begin
+            if (cell_used[slot] && cell_owner[slot] == evict_cell[lane]) cell_used[slot] <= 1'b0;
+          end
+          drop(walk_queue[lane], evict_cell[lane]);
+          touched[walk_queue[lane]] = 1'b1;
+          evictions++;
+        end
+
+        if (lm_walk_done[lane]) walk_open[lane] <= 1'b0;
+      end
 
       // record writes as queued, in queue order
       if (record_push[0]) begin
@@ -341,11 +376,12 @@ module sbm_link_mem_sva #(
         shadow_record[push_tail_cell]  <= push_tail_record;
         shadow_written[push_tail_cell] <= 1'b1;
       end
-      // reads: the walk's as reader 64, the head advances by queue
-      for (int reader = 0; reader <= QUEUES; reader++) begin
+      // reads: the head advances by queue, then the walkers by lane
+      for (int reader = 0; reader < QUEUES + LANES; reader++) begin
         logic [CELL_W-1:0] address;
-        address = (reader == QUEUES) ? walk_read_addr : detach_read_addr[reader*CELL_W+:CELL_W];
-        read_check[reader] <= (reader == QUEUES) ? walk_read : detach_read[reader];
+        address = (reader >= QUEUES) ? walk_read_addr[(reader-QUEUES)*CELL_W+:CELL_W] :
+            detach_read_addr[reader*CELL_W+:CELL_W];
+        read_check[reader] <= (reader >= QUEUES) ? walk_read[reader-QUEUES] : detach_read[reader];
         read_written[reader] <= shadow_written[address];
         read_expected[reader] <= shadow_record[address];
       end
@@ -354,20 +390,20 @@ module sbm_link_mem_sva #(
         if (touched[queue]) rebuild(queue);
       end
 
-      // the next packet the open walk must evict
-      begin
+      // the next packet each open walk must evict
+      for (int lane = 0; lane < LANES; lane++) begin
         logic [5:0] queue;
         logic [SEQ_W-1:0] seq;
         logic open;
-        open  = (walk_open && !lm_walk_done) || (po_walk_valid && lm_walk_ready);
-        queue = (po_walk_valid && lm_walk_ready) ? po_walk_queue : walk_queue;
-        seq   = (po_walk_valid && lm_walk_ready) ? po_walk_seq : walk_seq;
-        walk_expected_valid <= 1'b0;
+        open  = (walk_open[lane] && !lm_walk_done[lane]) || walk_issue[lane];
+        queue = walk_issue[lane] ? po_walk_queue[lane*6+:6] : walk_queue[lane];
+        seq   = walk_issue[lane] ? po_walk_seq[lane*SEQ_W+:SEQ_W] : walk_seq[lane];
+        walk_expected_valid[lane] <= 1'b0;
         if (open) begin
           for (int index = listed[queue].size() - 1; index >= 0; index--) begin
             if (seq_before(packet_seq[listed[queue][index]], seq)) begin
-              walk_expected_valid <= 1'b1;
-              walk_expected_cell  <= CELL_W'(listed[queue][index]);
+              walk_expected_valid[lane] <= 1'b1;
+              walk_expected_cell[lane]  <= CELL_W'(listed[queue][index]);
               break;
             end
           end
@@ -378,6 +414,13 @@ module sbm_link_mem_sva #(
       if (splice && unlink && splice_queue == unlink_queue) meet_splice_unlink++;
       if (splice && detach_apply[splice_queue]) meet_splice_detach++;
       if (splice && (|detach_apply) && unlink) meet_all++;
+      if ($countones(walk_open) > 1) walks_together++;
+      if ($countones(lm_evict_packet_valid) > 1) evictions_together++;
+      if (unlink_request & ~unlink_grant) unlinks_held++;
+      if (read_held) reads_held++;
+      if ($countones(walk_read) > 1) reads_together++;
+      if ($countones(lm_evict_packet_valid) > evictions_most)
+        evictions_most = $countones(lm_evict_packet_valid);
     end
   end
 
@@ -416,28 +459,37 @@ module sbm_link_mem_sva #(
 
     // the k newest committed packets below S that are not started this cycle,
     // the newest of them first, then at most the cells below them
-    command_legal = 1'b1;
-    if (rst_n && po_walk_valid) begin
-      int unsigned below[$];
-      int cells_below;
-      below.delete();
-      for (int index = 0; index < committed[po_walk_queue].size(); index++) begin
-        int unsigned slot;
-        slot = committed[po_walk_queue][index];
-        if (seq_before(
-                packet_seq[slot], po_walk_seq
-            ) && !(granted[po_walk_queue] &&
-                   CELL_W'(slot) == lm_head_first_cell[po_walk_queue*CELL_W+:CELL_W]))
-          below.push_back(slot);
+    for (int lane = 0; lane < LANES; lane++) begin
+      command_legal[lane] = 1'b1;
+      if (rst_n && po_walk_valid[lane]) begin
+        int unsigned below[$];
+        int cells_below;
+        logic [5:0] queue;
+        logic [4:0] named;
+        logic [6:0] beyond;
+        logic [SEQ_W-1:0] seq;
+        queue  = po_walk_queue[lane*6+:6];
+        named  = po_walk_named[lane*5+:5];
+        beyond = po_walk_beyond[lane*7+:7];
+        seq    = po_walk_seq[lane*SEQ_W+:SEQ_W];
+        below.delete();
+        for (int index = 0; index < committed[queue].size(); index++) begin
+          int unsigned slot;
+          slot = committed[queue][index];
+          if (seq_before(packet_seq[slot], seq) &&
+              !(granted[queue] && CELL_W'(slot) == lm_head_first_cell[queue*CELL_W+:CELL_W]))
+            below.push_back(slot);
+        end
+        cells_below = 0;
+        for (int index = 0; index + named < below.size(); index++) begin
+          cells_below += packet_cells[below[index]];
+        end
+        if (named == '0 && beyond == '0) command_legal[lane] = 1'b0;
+        if (named > below.size()) command_legal[lane] = 1'b0;
+        else if (named != '0 && po_walk_first[lane*CELL_W+:CELL_W] != CELL_W'(below[$]))
+          command_legal[lane] = 1'b0;
+        if (beyond > cells_below) command_legal[lane] = 1'b0;
       end
-      cells_below = 0;
-      for (int index = 0; index + po_walk_named < below.size(); index++) begin
-        cells_below += packet_cells[below[index]];
-      end
-      if (po_walk_named == '0 && po_walk_beyond == '0) command_legal = 1'b0;
-      if (po_walk_named > below.size()) command_legal = 1'b0;
-      else if (po_walk_named != '0 && po_walk_first != CELL_W'(below[$])) command_legal = 1'b0;
-      if (po_walk_beyond > cells_below) command_legal = 1'b0;
     end
   end
 
@@ -445,17 +497,34 @@ module sbm_link_mem_sva #(
   endclocking
   default disable iff (!rst_n);
 
-  // legal environment
-  m_command_legal :
-  assume property (po_walk_valid |-> command_legal);
+  // legal environment: per lane, and never two lanes on one queue
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_command
+    m_command_legal :
+    assume property (po_walk_valid[lane] |-> command_legal[lane]);
 
-  m_command_held :
-  assume property (po_walk_valid && !lm_walk_ready |=> po_walk_valid && $stable(
-      {po_walk_queue, po_walk_named, po_walk_beyond, po_walk_first, po_walk_seq}
-  ));
+    m_command_held :
+    assume property (po_walk_valid[lane] && !lm_walk_ready[lane] |=> po_walk_valid[lane] && $stable(
+        {
+          po_walk_queue[lane*6+:6],
+          po_walk_named[lane*5+:5],
+          po_walk_beyond[lane*7+:7],
+          po_walk_first[lane*CELL_W+:CELL_W],
+          po_walk_seq[lane*SEQ_W+:SEQ_W]
+        }
+    ));
 
-  m_one_walk :
-  assume property (po_walk_valid |-> !walk_open);
+    m_one_walk :
+    assume property (po_walk_valid[lane] |-> !walk_open[lane]);
+
+    m_queue_free :
+    assume property (walk_issue[lane] |-> !walking[po_walk_queue[lane*6+:6]]);
+
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_other
+      m_queue_apart :
+      assume property (walk_issue[lane] && walk_issue[other] |->
+          po_walk_queue[lane*6+:6] != po_walk_queue[other*6+:6]);
+    end
+  end
 
   for (genvar port = 0; port < 8; port++) begin : g_start
     m_start_on_head :
@@ -476,41 +545,49 @@ module sbm_link_mem_sva #(
   a_splice_order :
   assert property (splice |-> packet_seq[splice_first_cell] == splice_count[splice_queue]);
 
-  // runs, events and the unlink belong to the open walk
-  a_run_in_walk :
-  assert property (lm_evict_run_valid |-> walk_open);
+  // runs, events and the unlink belong to the open walk of their lane
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+    a_run_in_walk :
+    assert property (lm_evict_run_valid[lane] |-> walk_open[lane]);
 
-  a_run_cells :
-  assert property (run_take |-> run_ok);
+    a_run_cells :
+    assert property (run_take[lane] |-> run_ok[lane]);
 
-  a_evict_in_walk :
-  assert property (lm_evict_packet_valid |-> walk_open);
+    a_evict_in_walk :
+    assert property (lm_evict_packet_valid[lane] |-> walk_open[lane]);
 
-  a_evict_not_started :
-  assert property (lm_evict_packet_valid |-> packet_state[lm_evict_packet_cell] != PACKET_STARTED);
+    a_evict_not_started :
+    assert property (lm_evict_packet_valid[lane] |->
+        packet_state[evict_cell[lane]] != PACKET_STARTED);
 
-  a_evict_before_claim :
-  assert property (lm_evict_packet_valid |-> seq_before(
-      packet_seq[lm_evict_packet_cell], walk_seq
-  ));
+    a_evict_before_claim :
+    assert property (lm_evict_packet_valid[lane] |-> seq_before(
+        packet_seq[evict_cell[lane]], walk_seq[lane]
+    ));
 
-  a_evict_newest :
-  assert property (lm_evict_packet_valid |-> walk_expected_valid &&
-      lm_evict_packet_cell == walk_expected_cell);
+    a_evict_newest :
+    assert property (lm_evict_packet_valid[lane] |-> walk_expected_valid[lane] &&
+        evict_cell[lane] == walk_expected_cell[lane]);
 
-  a_evict_whole :
-  assert property (lm_evict_packet_valid |-> lm_evict_packet_cells == evict_cells && runs_open &&
-      runs_owner == lm_evict_packet_cell && runs_cells == evict_cells);
+    a_evict_whole :
+    assert property (lm_evict_packet_valid[lane] |->
+        lm_evict_packet_cells[lane*7+:7] == evict_cells[lane] && runs_open[lane] &&
+        runs_owner[lane] == evict_cell[lane] && runs_cells[lane] == evict_cells[lane]);
 
-  a_evict_needed :
-  assert property (lm_evict_packet_valid && !evict_named |-> beyond_left != '0);
+    a_evict_needed :
+    assert property (lm_evict_packet_valid[lane] && !evict_named[lane] |-> beyond_left[lane] != '0);
 
-  a_walk_complete :
-  assert property (lm_walk_done |-> walk_open && named_left == '0 && beyond_left == '0);
+    a_walk_complete :
+    assert property (lm_walk_done[lane] |-> walk_open[lane] && named_left[lane] == '0 &&
+        beyond_left[lane] == '0);
 
-  // head advance, unlink and splice in one cycle
-  a_unlink_walk_queue :
-  assert property (unlink |-> walk_open && unlink_queue == walk_queue);
+    a_unlink_walk_queue :
+    assert property (lm_walk_done[lane] |-> unlink && unlink_queue == walk_queue[lane]);
+  end
+
+  // one unlink a cycle, with head advance and splice
+  a_unlink_one :
+  assert property ($onehot0(lm_walk_done) && (unlink == (lm_walk_done != '0)));
 
   a_unlink_no_start :
   assert property (unlink |-> !pending[unlink_queue] && !granted[unlink_queue]);
@@ -519,9 +596,11 @@ module sbm_link_mem_sva #(
   assert property (unlink |-> !detach_apply[unlink_queue]);
 
   // record reads return what was written
-  a_walk_read :
-  assert property (read_check[QUEUES] |-> read_written[QUEUES] &&
-      walk_read_data == read_expected[QUEUES]);
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_read
+    a_walk_read :
+    assert property (read_check[QUEUES+lane] |-> read_written[QUEUES+lane] &&
+        walk_read_data[lane*REC_W+:REC_W] == read_expected[QUEUES+lane]);
+  end
 
   // settled queues: head and tail name the oldest and newest listed packets,
   // and every record links its neighbours
@@ -548,8 +627,16 @@ module sbm_link_mem_sva #(
         "link memory checker: %0d walks, %0d evictions, splice beside unlink %0d, %0s %0d, %0s %0d",
         walks, evictions, meet_splice_unlink, "splice beside head advance", meet_splice_detach,
         "all three", meet_all);
+    $display("link memory checker: %0d cycles with two or more walks, %0d with two or more %0s",
+             walks_together, evictions_together, "evictions");
+    $display("link memory checker: %0d unlinks held behind another, %0d successor reads held",
+             unlinks_held, reads_held);
+    $display("link memory checker: %0d cycles with two or more record reads of walkers",
+             reads_together);
+    $display("link memory checker: at most %0d evictions in one cycle", evictions_most);
     if (walks < 100 || evictions < 100 || meet_splice_unlink < 10 || meet_splice_detach < 10 ||
-        meet_all < 1)
+        meet_all < 1 || walks_together < 100 || evictions_together < 10 || unlinks_held < 10 ||
+        reads_held < 10 || reads_together < 10)
       $error("link memory checker: too few walks, evictions or meetings");
   end
 
@@ -608,6 +695,9 @@ bind sbm_link_mem sbm_link_mem_sva #(
     .push_succ_record     (u_queues.succ_record),
     .push_tail_cell       (u_queues.before_tail),
     .push_tail_record     (u_queues.old_tail_record),
+    .unlink_request       (walk_unlink_request),
+    .unlink_grant         (walk_unlink_grant),
+    .read_held            (read_held),
     .walk_read            (u_queues.walk_read_grant),
     .walk_read_addr       (u_queues.walk_read_addr),
     .walk_read_data       (u_queues.record_read_data),

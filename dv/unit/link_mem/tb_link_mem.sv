@@ -48,22 +48,22 @@ module tb_link_mem;
   logic [    4*8*16-1:0] adm_claim_seq;
   logic                  po_claim_afull;
 
-  // engine to link memory
+  // engine to link memory, one walk per lane
   logic [          63:0] po_queue_busy;
-  logic                  po_walk_valid;
-  logic                  lm_walk_ready;
-  logic [           5:0] po_walk_queue;
-  logic [           4:0] po_walk_named;
-  logic [           6:0] po_walk_beyond;
-  logic [    CELL_W-1:0] po_walk_first;
-  logic [          15:0] po_walk_seq;
-  logic                  lm_walk_done;
-  logic                  lm_evict_run_valid;
-  logic                  po_evict_run_ready;
-  logic [    FREE_W-1:0] lm_evict_run;
-  logic                  lm_evict_packet_valid;
-  logic [    CELL_W-1:0] lm_evict_packet_cell;
-  logic [           6:0] lm_evict_packet_cells;
+  logic [           3:0] po_walk_valid;
+  logic [           3:0] lm_walk_ready;
+  logic [          23:0] po_walk_queue;
+  logic [          19:0] po_walk_named;
+  logic [          27:0] po_walk_beyond;
+  logic [  4*CELL_W-1:0] po_walk_first;
+  logic [          63:0] po_walk_seq;
+  logic [           3:0] lm_walk_done;
+  logic [           3:0] lm_evict_run_valid;
+  logic [           3:0] po_evict_run_ready;
+  logic [  4*FREE_W-1:0] lm_evict_run;
+  logic [           3:0] lm_evict_packet_valid;
+  logic [  4*CELL_W-1:0] lm_evict_packet_cell;
+  logic [          27:0] lm_evict_packet_cells;
 
   // events, reports, frees
   logic [           3:0] m_evict_valid;
@@ -79,12 +79,12 @@ module tb_link_mem;
   logic [    FREE_W-1:0] po_free_run;
   logic                  fc_po_free_ready;
 
-  // the engine throttles its own run buffer; the testbench adds stalls on top
-  logic                  run_stall;
-  wire                   engine_run_ready;
+  // the engine throttles its own run buffers; the testbench adds stalls on top
+  logic [           3:0] run_stall;
+  wire  [           3:0] engine_run_ready;
 
-  assign po_evict_run_ready = engine_run_ready && !run_stall;
-  wire engine_run_valid = lm_evict_run_valid && !run_stall;
+  assign po_evict_run_ready = engine_run_ready & ~run_stall;
+  wire [3:0] engine_run_valid = lm_evict_run_valid & ~run_stall;
 
   sbm_link_mem #(
       .NUM_CELLS(NUM_CELLS)
@@ -176,7 +176,7 @@ module tb_link_mem;
   localparam BANK_W = 4;
   localparam BANKS = 1 << BANK_W;
   localparam WRITERS = 4;
-  localparam READERS = 9;
+  localparam READERS = 12;
   localparam CLIENTS = WRITERS + READERS;
 
   logic [         CLIENTS-1:0] bank_request;
@@ -204,6 +204,19 @@ module tb_link_mem;
   );
 
   always #5 clk = ~clk;
+
+  // the link memory's walkers, by lane
+  logic [3:0]      walker_busy;
+  logic [3:0]      walker_held;
+  logic [3:0][3:0] walker_state;
+  logic [3:0][5:0] walker_queue;
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_walker
+    assign walker_busy[lane]  = dut.g_walk[lane].u_walk.busy;
+    assign walker_held[lane]  = dut.g_walk[lane].u_walk.detach_busy;
+    assign walker_state[lane] = dut.g_walk[lane].u_walk.state_reg;
+    assign walker_queue[lane] = dut.g_walk[lane].u_walk.queue_reg;
+  end
 
   // results
   longint cycle = 0;
@@ -242,6 +255,7 @@ module tb_link_mem;
   int packet_cells[MAX_PACKETS][$];
   int run_first[MAX_PACKETS][$];
   int run_count[MAX_PACKETS][$];
+  bit run_freed[MAX_PACKETS][$];
   int next_id = 0;
 
   // free pool; freed cells come back after a short delay
@@ -269,6 +283,10 @@ module tb_link_mem;
   int event_surplus[$];
   int evict_seen[MAX_PACKETS];
   int freed_cells[MAX_PACKETS];
+
+  // lanes: the queue each walks, from the command handshake to its unlink
+  bit lane_walking[4];
+  int lane_queue[4];
 
   // records leave admission two cycles after the decision
   logic [3:0] record_valid_pipe[3];
@@ -304,6 +322,10 @@ module tb_link_mem;
   longint walk_cycles = 0;
   int link_parallel = 0;
   int link_widest = 0;
+  int walks_parallel = 0;
+  int walks_widest = 0;
+  int events_parallel = 0;
+  int events_widest = 0;
 
   // cells
   function automatic void return_cell(int slot);
@@ -348,6 +370,7 @@ module tb_link_mem;
     int last = -10;
     run_first[id].delete();
     run_count[id].delete();
+    run_freed[id].delete();
     for (int i = 0; i < packet_cells[id].size(); i++) begin
       int slot = packet_cells[id][i];
       if (i != 0 && slot == last + 1 && (slot % 4) != 0) begin
@@ -355,6 +378,7 @@ module tb_link_mem;
       end else begin
         run_first[id].push_back(slot);
         run_count[id].push_back(1);
+        run_freed[id].push_back(1'b0);
       end
       last = slot;
     end
@@ -388,6 +412,14 @@ module tb_link_mem;
 
   function automatic int cells_of(int id);
     return packet_cells[id].size();
+  endfunction
+
+  // state of the walker on a queue, -1 when none walks it
+  function automatic int walk_state_of(int queue);
+    for (int lane = 0; lane < 4; lane++) begin
+      if (walker_busy[lane] && walker_queue[lane] == queue) return walker_state[lane];
+    end
+    return -1;
   endfunction
 
   // oldest packet of a queue still in the list
@@ -656,7 +688,7 @@ module tb_link_mem;
       end
     end
 
-    run_stall = ($urandom_range(99) < stall_rate);
+    for (int lane = 0; lane < 4; lane++) run_stall[lane] = ($urandom_range(99) < stall_rate);
     fc_po_free_ready = ($urandom_range(99) < free_rate);
   endtask
 
@@ -681,8 +713,12 @@ module tb_link_mem;
     end
 
     // walks held by a start on their queue, and walk occupancy
-    if (dut.u_walk.state_reg == 1 && dut.u_walk.detach_busy) walk_waits++;
-    if (dut.u_walk.busy) walk_cycles++;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (walker_state[lane] == 1 && walker_held[lane]) walk_waits++;
+      if (walker_busy[lane]) walk_cycles++;
+    end
+    if ($countones(walker_busy) > 1) walks_parallel++;
+    if ($countones(walker_busy) > walks_widest) walks_widest = $countones(walker_busy);
     if ($countones(dut.link_grant) > 1) link_parallel++;
     if ($countones(dut.link_grant) > link_widest) link_widest = $countones(dut.link_grant);
 
@@ -735,67 +771,103 @@ module tb_link_mem;
       end
     end
 
-    // evicted packets: event and report against the claim order
-    if (m_evict_valid[0]) begin
-      check(event_id.size() != 0, "eviction event with no claim expecting it");
-      if (event_id.size() != 0) begin
-        int id = event_id.pop_front();
-        int beyond = event_beyond.pop_front();
-        int covered = event_covered.pop_front();
-        int surplus = event_surplus.pop_front();
-        check(
-            m_evict_queue[5:0] == packet_queue[id] && m_evict_cell[CELL_W-1:0] ==
-              packet_cells[id][0] && m_evict_cells[6:0] == cells_of(
-            id), $sformatf(
-            "event queue %0d cell %0d cells %0d, expected packet %0d: queue %0d cell %0d cells %0d",
-            m_evict_queue[5:0],
-            m_evict_cell[CELL_W-1:0],
-            m_evict_cells[6:0],
-            id,
-            packet_queue[id],
-            packet_cells[id][0],
-            cells_of(
-                id
-            )
-            ));
-        check(
-            po_report_beyond[0] == beyond && po_report_covered[6:0] == covered &&
-              po_report_surplus[6:0] == surplus,
-            $sformatf(
-            "packet %0d report beyond %0d covered %0d surplus %0d, expected %0d %0d %0d",
-            id,
-            po_report_beyond[0],
-            po_report_covered[6:0],
-            po_report_surplus[6:0],
-            beyond,
-            covered,
-            surplus
-            ));
-        check(po_report_valid == m_evict_valid && po_report_queue[5:0] == packet_queue[id],
-              "report differs from the event");
-        check(packet_state[id] == ST_SPLICED, $sformatf(
-              "packet %0d evicted in state %0d", id, packet_state[id]));
-        evict_seen[id]++;
-        evicted++;
-        if (beyond) beyond_evicted++;
+    // walk commands taken, never two lanes on one queue
+    for (int lane = 0; lane < 4; lane++) begin
+      if (po_walk_valid[lane] && lm_walk_ready[lane]) begin
+        int queue = po_walk_queue[lane*6+:6];
+        check(!lane_walking[lane], $sformatf("lane %0d took a walk while walking", lane));
+        for (int other = 0; other < 4; other++) begin
+          check(!(lane_walking[other] && lane_queue[other] == queue), $sformatf(
+                "lane %0d walks queue %0d, which lane %0d walks", lane, queue, other));
+        end
+        lane_walking[lane] = 1'b1;
+        lane_queue[lane]   = queue;
       end
     end
-    check(m_evict_valid[3:1] == 3'b000, "eviction event on an upper lane");
-    check(
-        po_report_valid[3:1] == 3'b000 && po_report_queue[23:6] == '0 &&
-          po_report_beyond[3:1] == 3'b000 && po_report_covered[27:7] == '0 &&
-          po_report_surplus[27:7] == '0,
-        "eviction report on an upper lane");
 
-    // frees of evicted runs, only after their packet's event
+    // evicted packets: event and report against the claims of their queue, in claim order
+    for (int lane = 0; lane < 4; lane++) begin
+      if (m_evict_valid[lane]) begin
+        int queue = m_evict_queue[lane*6+:6];
+        int slot = -1;
+        check(lane_walking[lane] && lane_queue[lane] == queue, $sformatf(
+              "lane %0d event on queue %0d, which the lane does not walk", lane, queue));
+        for (int i = 0; i < event_id.size() && slot < 0; i++) begin
+          if (packet_queue[event_id[i]] == queue) slot = i;
+        end
+        check(slot >= 0, $sformatf(
+              "lane %0d eviction event on queue %0d with no claim expecting it", lane, queue));
+        if (slot >= 0) begin
+          int id = event_id[slot];
+          int beyond = event_beyond[slot];
+          int covered = event_covered[slot];
+          int surplus = event_surplus[slot];
+          event_id.delete(slot);
+          event_beyond.delete(slot);
+          event_covered.delete(slot);
+          event_surplus.delete(slot);
+          check(
+              m_evict_cell[lane*CELL_W+:CELL_W] == packet_cells[id][0] &&
+                m_evict_cells[lane*7+:7] == cells_of(
+              id), $sformatf(
+              "lane %0d event cell %0d cells %0d, expected packet %0d: cell %0d cells %0d",
+              lane,
+              m_evict_cell[lane*CELL_W+:CELL_W],
+              m_evict_cells[lane*7+:7],
+              id,
+              packet_cells[id][0],
+              cells_of(
+                  id
+              )
+              ));
+          check(
+              po_report_beyond[lane] == beyond && po_report_covered[lane*7+:7] == covered &&
+                po_report_surplus[lane*7+:7] == surplus,
+              $sformatf(
+              "packet %0d report beyond %0d covered %0d surplus %0d, expected %0d %0d %0d",
+              id,
+              po_report_beyond[lane],
+              po_report_covered[lane*7+:7],
+              po_report_surplus[lane*7+:7],
+              beyond,
+              covered,
+              surplus
+              ));
+          check(po_report_queue[lane*6+:6] == queue, $sformatf(
+                "lane %0d report differs from the event", lane));
+          check(packet_state[id] == ST_SPLICED, $sformatf(
+                "packet %0d evicted in state %0d", id, packet_state[id]));
+          evict_seen[id]++;
+          evicted++;
+          if (beyond) beyond_evicted++;
+        end
+      end else begin
+        check(
+            m_evict_queue[lane*6+:6] == 0 && m_evict_cell[lane*CELL_W+:CELL_W] == 0 &&
+              m_evict_cells[lane*7+:7] == 0 && po_report_queue[lane*6+:6] == 0 &&
+              !po_report_beyond[lane] && po_report_covered[lane*7+:7] == 0 &&
+              po_report_surplus[lane*7+:7] == 0,
+            $sformatf("lane %0d carries an event or report without its valid", lane));
+      end
+    end
+    check(po_report_valid == m_evict_valid, "report valid differs from the event");
+    if ($countones(m_evict_valid) > 1) events_parallel++;
+    if ($countones(m_evict_valid) > events_widest) events_widest = $countones(m_evict_valid);
+
+    // frees of evicted runs, only after their packet's event; a freed cell can
+    // already sit in a newer packet's run, so the owner is the one not yet freed
     if (po_free_valid && fc_po_free_ready) begin
       int first = po_free_run[CELL_W-1:0];
       int count = po_free_run[CELL_W+:2] + 1;
       int owner = -1;
+      int owner_run = -1;
       for (int id = 0; id < MAX_PACKETS && owner < 0; id++) begin
         if (packet_state[id] == ST_SPLICED || packet_state[id] == ST_EVICTED) begin
           for (int r = 0; r < run_first[id].size(); r++) begin
-            if (run_first[id][r] == first && run_count[id][r] == count) owner = id;
+            if (run_first[id][r] == first && run_count[id][r] == count && !run_freed[id][r]) begin
+              owner = id;
+              owner_run = r;
+            end
           end
         end
       end
@@ -803,6 +875,7 @@ module tb_link_mem;
       if (owner >= 0) begin
         check(evict_seen[owner] == 1, $sformatf("run of packet %0d freed before its event", owner));
         for (int i = 0; i < count; i++) return_cell(first + i);
+        run_freed[owner][owner_run] = 1'b1;
         freed_cells[owner] += count;
         if (freed_cells[owner] == cells_of(owner) && packet_state[owner] == ST_EVICTED) begin
           packet_state[owner] = ST_FREE;
@@ -811,21 +884,34 @@ module tb_link_mem;
     end
 
     // end of a walk: its packets leave the list
-    if (lm_walk_done) begin
-      check(group_size.size() != 0, "walk done with no claim");
-      if (group_size.size() != 0) begin
-        int queue = group_queue.pop_front();
-        int size = group_size.pop_front();
-        check(dut.u_walk.queue_reg == queue, $sformatf(
-              "walk done on queue %0d, expected %0d", dut.u_walk.queue_reg, queue));
-        for (int i = 0; i < size; i++) begin
-          int id = group_ids.pop_front();
-          check(evict_seen[id] == 1, $sformatf("walk done before packet %0d was evicted", id));
-          drop_from_queue(id);
-          packet_state[id] = (freed_cells[id] == cells_of(id)) ? ST_FREE : ST_EVICTED;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (lm_walk_done[lane]) begin
+        int queue = lane_queue[lane];
+        int group = -1;
+        int offset = 0;
+        check(lane_walking[lane], $sformatf("lane %0d walk done with no walk", lane));
+        for (int i = 0; i < group_queue.size() && group < 0; i++) begin
+          if (group_queue[i] == queue) group = i;
+          else offset += group_size[i];
         end
-        beyond_open[queue] = 1'b0;
-        claims_open--;
+        check(group >= 0, $sformatf("lane %0d walk done on queue %0d with no claim", lane, queue));
+        check(walker_queue[lane] == queue, $sformatf(
+              "lane %0d walk done on queue %0d, expected %0d", lane, walker_queue[lane], queue));
+        if (group >= 0) begin
+          int size = group_size[group];
+          group_queue.delete(group);
+          group_size.delete(group);
+          for (int i = 0; i < size; i++) begin
+            int id = group_ids[offset];
+            group_ids.delete(offset);
+            check(evict_seen[id] == 1, $sformatf("walk done before packet %0d was evicted", id));
+            drop_from_queue(id);
+            packet_state[id] = (freed_cells[id] == cells_of(id)) ? ST_FREE : ST_EVICTED;
+          end
+          beyond_open[queue] = 1'b0;
+          claims_open--;
+        end
+        lane_walking[lane] = 1'b0;
       end
     end
 
@@ -967,6 +1053,12 @@ module tb_link_mem;
     stall_rate = 0;
   endtask
 
+  function automatic int evicted_left();
+    int left = 0;
+    for (int id = 0; id < MAX_PACKETS; id++) if (packet_state[id] == ST_EVICTED) left++;
+    return left;
+  endfunction
+
   task automatic drain();
     int waited = 0;
     quiet();
@@ -982,6 +1074,15 @@ module tb_link_mem;
     end
     start_rate = 0;
     step(20);
+
+    // the engine's released runs leave through the one free port
+    waited = 0;
+    while (waited < 20000 && evicted_left() != 0) begin
+      step(1);
+      waited++;
+    end
+    check(evicted_left() == 0, $sformatf(
+          "%0d evicted packets not freed after the drain", evicted_left()));
     for (int q = 0; q < QUEUES; q++) begin
       check(queue_order[q].size() == 0, $sformatf("queue %0d not drained", q));
       check(!dut.u_queues.present_reg[q], $sformatf("queue %0d still present after drain", q));
@@ -1082,7 +1183,7 @@ module tb_link_mem;
       end
     end
 
-    // every client in one cycle, on thirteen different banks
+    // every client in one cycle, on sixteen different banks
     for (int round = 0; round < 32; round++) begin
       int first_bank = $urandom_range(BANKS - 1);
       for (int client = 0; client < CLIENTS; client++) begin
@@ -1097,7 +1198,7 @@ module tb_link_mem;
     check(bank_full_cycles == 32, $sformatf("%0d of 32 cycles granted every client",
                                             bank_full_cycles));
 
-    // same-bank bursts: one grant a cycle, every client within thirteen cycles
+    // same-bank bursts: one grant a cycle, every client within sixteen cycles
     for (int round = 0; round < 16; round++) begin
       int bank = $urandom_range(BANKS - 1);
       int cycles = 0;
@@ -1170,7 +1271,7 @@ module tb_link_mem;
     adm_claim_beyond = '0;
     adm_claim_first = '0;
     adm_claim_seq = '0;
-    run_stall = 1'b0;
+    run_stall = '0;
     fc_po_free_ready = 1'b1;
 
     bank_request = '0;
@@ -1203,11 +1304,11 @@ module tb_link_mem;
     claim_now(6, 1, 0, 0);
     stall_rate = 100;
     step(1);
-    for (int i = 0; i < 400 && (!dut.u_walk.busy || dut.u_walk.state_reg < 4); i++) step(1);
+    for (int i = 0; i < 400 && walk_state_of(6) < 4; i++) step(1);
     send(6, 3);
     for (int i = 0; i < 400 && commit_order.size() != 0; i++) step(1);
     check(commit_order.size() == 0, "commit held behind the eviction walk");
-    check(dut.u_walk.busy, "walk finished before the commit, the meeting was not exercised");
+    check(walk_state_of(6) >= 0, "walk finished before the commit, the meeting was not exercised");
     stall_rate = 0;
     settle(2000);
     expected = '{ids[0], ids[2]};
@@ -1313,9 +1414,9 @@ module tb_link_mem;
       free_rate = 100;
       step(1);
       claim_now(53, 16, 0, 0);
-      while (!(dut.u_walk.busy && dut.u_walk.state_reg > 1)) step(1);
+      while (walk_state_of(53) <= 1) step(1);
       begin_cycle = cycle;
-      while (dut.u_walk.busy) step(1);
+      while (walk_state_of(53) >= 0) step(1);
       $display("walk of 16 named %0d-cell packets: %0d cycles", size, cycle - begin_cycle);
       settle(2000);
       expected = '{ids[0]};
@@ -1324,29 +1425,81 @@ module tb_link_mem;
       drain();
     end
 
-    // a claim waiting behind another queue's walk leaves its queue's older head startable
+    // a claim waiting for a free lane leaves its queue's older head startable
     begin
       int older;
+      int walked[4];
+      walked = '{53, 44, 35, 26};
       ids.delete();
-      for (int i = 0; i < 17; i++) send(53, 4);
+      for (int lane = 0; lane < 4; lane++) begin
+        send(walked[lane], 1);
+        send(walked[lane], 2);
+      end
       send(21, 2);
       send(21, 3);
       settle(4000);
-      older = ids[17];
-      step(1);
-      claim_now(53, 16, 0, 0);
+      older = ids[8];
+      for (int lane = 0; lane < 4; lane++) begin
+        step(1);
+        claim_now(walked[lane], 1, 0, 0);
+      end
+      stall_rate = 100;
       step(1);
       claim_now(21, 1, 0, 0);
-      while (!(dut.u_walk.busy && dut.u_walk.state_reg > 1)) step(1);
-      step(2);
-      check(dut.u_walk.busy && dut.u_walk.queue_reg == 53, "walk of queue 53 over too early");
+      for (int i = 0; i < 400 && walker_state != {4{4'd4}}; i++) step(1);
+      step(4);
+      check(walker_state == {4{4'd4}}, "four walks not held at their first run");
+      check(walk_state_of(21) < 0 && !po_queue_busy[21], "the claim on queue 21 found a lane");
       check(lm_head_valid[21], "head not offered while its queue's claim waits");
       occ_start_valid = '0;
       start_head(21);
       check(port_id[2] == older, "the unclaimed older packet did not start");
+      stall_rate = 0;
       settle(4000);
       expected = '{};
       check(queue_is(21, expected), "claimed packet left on queue 21");
+      drain();
+    end
+
+    // four claims in one cycle walk four queues side by side
+    begin
+      int walked[4];
+      int busy_widest;
+      int events_at_once;
+      walked = '{9, 17, 44, 63};
+      busy_widest = 0;
+      events_at_once = 0;
+      ids.delete();
+      for (int lane = 0; lane < 4; lane++) begin
+        for (int i = 0; i < 9; i++) send(walked[lane], 1 + (i + lane) % 2);
+      end
+      settle(4000);
+      free_rate = 100;
+      step(1);
+      decide_clear();
+      for (int lane = 0; lane < 4; lane++) begin
+        void'(decide(walked[lane] / 8, walked[lane] % 8, 8, 0, 0, -1, 0, 0, 0));
+      end
+      record_valid_pipe[0] = decide_valid;
+      record_port_pipe[0] = decide_port;
+      record_named_pipe[0] = decide_named;
+      record_beyond_pipe[0] = decide_beyond;
+      record_first_pipe[0] = decide_first;
+      record_seq_pipe[0] = decide_seq;
+      for (int i = 0; i < 4000 && (claims_open != 0 || event_id.size() != 0); i++) begin
+        step(1);
+        if ($countones(walker_busy) > busy_widest) busy_widest = $countones(walker_busy);
+        if ($countones(m_evict_valid) > events_at_once) events_at_once = $countones(m_evict_valid);
+      end
+      $display("four claims in one cycle: %0d walks at once, up to %0d events in a cycle",
+               busy_widest, events_at_once);
+      check(busy_widest == 4, $sformatf("four claims walked at most %0d at once", busy_widest));
+      check(events_at_once >= 2, "the four walks never reported in one cycle");
+      for (int lane = 0; lane < 4; lane++) begin
+        check(queue_order[walked[lane]].size() == 1, $sformatf(
+              "queue %0d kept %0d packets", walked[lane], queue_order[walked[lane]].size()));
+      end
+      free_rate = 80;
       drain();
     end
 
@@ -1459,12 +1612,15 @@ module tb_link_mem;
           ));
     $display("committed %0d, started %0d, evicted %0d (%0d beyond, %0d straddlers, %0d searches)",
              committed, started, evicted, beyond_evicted, straddlers, search_walks);
-    $display("walk busy %0d cycles, %0.2f cycles per evicted packet, %0d cycles held by a start",
+    $display("walkers busy %0d lane cycles, %0.2f per evicted packet, %0d cycles held by a start",
              walk_cycles, real'(walk_cycles) / evicted, walk_waits);
+    $display("lanes: %0d cycles with two or more walks, %0d with two or more events, at most %0d",
+             walks_parallel, events_parallel, events_widest);
     $display("link ram: %0d cycles with two or more accesses, at most %0d in one cycle",
              link_parallel, link_widest);
     check(link_parallel > 1000 && link_widest >= 4, "link ram accesses never ran side by side");
     check(walk_waits > 0, "no walk waited for a head advance");
+    check(walks_parallel > 1000 && walks_widest == 4, "walks never ran on all four lanes at once");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_link_mem failed");
     $finish;
