@@ -45,10 +45,10 @@ Module                    Job
                           unlink of an evicted span.
 ``sbm_link_records``      The record RAM in 16 banks, each with its write queue and its
                           read arbiter.
-``sbm_link_walk``         The eviction walk of one class of one claim.
+``sbm_link_walk``         The eviction walk of one class of one claim, one per lane.
 ``sbm_link_arbiter``      Rotating-priority arbiter.
-``sbm_pushout``           Claim record FIFO, walk commands, eviction events and
-                          reports, frees of evicted runs.
+``sbm_pushout``           Claim record FIFO, dispatch of walks to four lanes, eviction
+                          events and reports, frees of evicted runs.
 ``sbm_dequeue``           Eight ``sbm_dequeue_port`` instances.
 ``sbm_dequeue_port``      One egress port: request, start, beats, frees after
                           ``READ_LATENCY``.
@@ -474,22 +474,23 @@ Signal                       Dir     Width         Meaning
 ``lm_read_ready``            lm>     8
 ``lm_read_valid``            lm>     8             Entry returned.
 ``lm_read_data``             lm>     8xRW
-``po_walk_valid``            >lm     1             Walk command, held until ready.
-``lm_walk_ready``            lm>     1
-``po_walk_queue``            >lm     6
-``po_walk_named``            >lm     5             Named packets, 0 to 16.
-``po_walk_beyond``           >lm     7             Beyond-window cells.
-``po_walk_first``            >lm     CW            First cell of the newest named
+``po_walk_valid``            >lm     4             Walk command per lane, held until
+                                                   ready.
+``lm_walk_ready``            lm>     4             The lane's walker is idle.
+``po_walk_queue``            >lm     4x6
+``po_walk_named``            >lm     4x5           Named packets, 0 to 16.
+``po_walk_beyond``           >lm     4x7           Beyond-window cells.
+``po_walk_first``            >lm     4xCW          First cell of the newest named
                                                    packet.
-``po_walk_seq``              >lm     16            ``S`` of the claim.
-``lm_walk_done``             lm>     1             The walk's unlink is applied.
-``lm_evict_run_valid``       lm>     1             One run of the packet under
-                                                   eviction.
-``lm_evict_run``             lm>     FW            ``{count - 1, first cell}``.
-``po_evict_run_ready``       >lm     1
-``lm_evict_packet_valid``    lm>     1             Last run of the packet accepted.
-``lm_evict_packet_cell``     lm>     CW            First cell of the packet.
-``lm_evict_packet_cells``    lm>     7             Cells of the packet.
+``po_walk_seq``              >lm     4x16          ``S`` of the claim.
+``lm_walk_done``             lm>     4             The lane's unlink is applied.
+``lm_evict_run_valid``       lm>     4             One run of the lane's packet
+                                                   under eviction.
+``lm_evict_run``             lm>     4xFW          ``{count - 1, first cell}``.
+``po_evict_run_ready``       >lm     4
+``lm_evict_packet_valid``    lm>     4             Last run of the packet accepted.
+``lm_evict_packet_cell``     lm>     4xCW          First cell of the packet.
+``lm_evict_packet_cells``    lm>     4x7           Cells of the packet.
 ============================ ======= ============= ==================================
 
 The append side (``tr_append_*``, ``lm_append_ready``) is as in the address
@@ -502,7 +503,9 @@ finished packets in ticket order, once their builder has no write left, and
 splices one packet a cycle after its queue's tail. The tail registers take
 the new packet, and the old tail's record is queued for the record RAM.
 
-A walk executes one class of one claim. When the claim names packets it
+Four walkers, one per lane, run at once on four different queues. The
+push-out engine never gives two lanes the same queue, so the walkers share
+no packet. A walk executes one class of one claim. When the claim names packets it
 loads the newest named packet from ``po_walk_first``. A claim with beyond
 cells only starts from the tail and reads one record per packet, passing
 over the packets committed after the claim. The walk presents each packet's
@@ -511,6 +514,12 @@ record, and reads the record of the packet below during the runs. Named
 packets are evicted first, then whole packets below them until the beyond
 cells are covered. The span ends above the packet below it, and a single
 unlink joins that packet to the one above the span.
+
+Unlinks are applied one a cycle, because each pushes up to two records and
+the write queues have room for one unlink. A walker whose successor record
+is read from the RAM unlinks in the cycle after that read, and only one such
+read is granted in a cycle, never in a cycle with an unlink. Walkers whose
+successor lies in the head or tail registers take turns in the other cycles.
 
 Banks
 ^^^^^
@@ -522,11 +531,12 @@ bank of the run's first cell, and a packet record in the bank of the
 packet's first cell. Each bank is one ``sbm_ram_sp``. At reduced sizes the
 bank field is narrower (``SBM_LINK_BANK_W``), two banks at 16 cells.
 
-The link RAM has 13 clients: the four run builders, the walk and the eight
-dequeue readers. Every client holds one request until it is granted. Each
-bank grants one of the requests that fall on it, in rotating order, so all
-13 clients proceed in one cycle when they fall on different banks, and a
-request waits at most 12 cycles, one grant to each other client of its bank.
+The link RAM has 16 clients: the four run builders, the four walkers and
+the eight dequeue readers. Every client holds one request until it is
+granted. Each bank grants one of the requests that fall on it, in rotating
+order, so all 16 clients proceed in one cycle when they fall on different
+banks, and a request waits at most 15 cycles, one grant to each other client
+of its bank.
 A reader's entry returns in the cycle after its grant, from the bank it was
 granted on.
 
@@ -535,7 +545,8 @@ pushes the records of the packets below and above the span, and a splice
 pushes the old tail's record, so a cycle pushes at most three writes. A
 bank serves reads first: the head advances of queues whose next record lies
 in the bank, in rotating order among the 64 queues, alternating with the
-walk when both wait. A read of a row that has a write queued returns the
+walkers when both wait. The walkers count as one side of that alternation,
+and a rotating choice among those that address the bank takes the turn. A read of a row that has a write queued returns the
 newest queued record, so a read never waits for writes. The queue drains in
 cycles without a read. When a bank holds more than four writes it drains
 before reading, and splices and unlinks wait until every bank holds four or
@@ -545,8 +556,8 @@ come between a walk's last read and its unlink.
 ====================== ================== ===========================================
 Bank resource          Depth              Clients
 ====================== ================== ===========================================
-Link RAM bank          ``NUM_CELLS / 16`` Four builders, the walk, eight readers.
-Record RAM bank        ``NUM_CELLS / 16`` Head advances, the walk, its write queue.
+Link RAM bank          ``NUM_CELLS / 16`` Four builders, four walkers, eight readers.
+Record RAM bank        ``NUM_CELLS / 16`` Head advances, four walkers, its write queue.
 Record write queue     8                  Unlink (two records) and splice (one).
 ====================== ================== ===========================================
 
@@ -566,7 +577,7 @@ reasons below.
 * Head advance ``A``. A previous start of the same queue leaves it pending.
   Without a read the head is back two cycles after that start. With a read,
   the queue's request is served behind at most 63 other queues of its bank.
-  Reads of a bank alternate with the walk's, and a draining bank still reads
+  Reads of a bank alternate with the walkers', and a draining bank still reads
   in at least every other cycle, because each drain cycle follows a push
   above the room limit and pushes stop while room is short. A head advance
   read is therefore granted within 4 x 64 = 256 cycles, after at most six
@@ -579,13 +590,13 @@ reasons below.
   beats in each append FIFO, one finished packet in each builder and one in
   the splice stage), with at most 64 cells not yet through the builders. The
   packet with the oldest ticket is never held by a finished packet of its own
-  pipe, so each of its cells passes its builder within 13 cycles (a run write
-  waits at most 12), its last write within 12 more, and the splice stage
+  pipe, so each of its cells passes its builder within 16 cycles (a run write
+  waits at most 15), its last write within 15 more, and the splice stage
   takes it within two further cycles and six cycles of short room. Taking
-  the tickets one after the other gives ``L <= 13 x 64 + 37 x 20 = 1,572``.
+  the tickets one after the other gives ``L <= 16 x 64 + 37 x 23 = 1,875``.
   This bound counts the builders in series. They run side by side, and the
-  longest splice measured in the top-level random test came 25 cycles after
-  the last beat.
+  longest splice measured in the top-level tests (``make sim``) came 95
+  cycles after the last beat.
 * Walks ``W``. While a walk is on the queue, ``po_queue_busy`` hides the
   head until the walk's unlink. A start of the queue waits for the walk in
   progress, and a queued walk waits for the start. A head that is named by a
@@ -597,11 +608,11 @@ bounds of the link memory (``SBM_START_HEAD_BOUND`` and
 add up, because a head advance that needs a read finds its next packet
 spliced already. ``W`` is the time until the walk under way on the
 queue ends and, when the head is named, until the walk of that claim ends.
-The push-out engine runs one walk at a time in decision order, so a named
-head also waits for every walk queued before its claim, up to eight walks
-for each of the 32 claim records, and a walk in turn waits for
-``po_evict_run_ready`` while the engine's run buffer is full. No small
-bound holds for ``W`` in this build. The longest waits of the top-level
+The push-out engine serves the claim records in decision order with four
+lanes, so a named head also waits for the walks queued before its claim to
+find free lanes, up to eight walks for each of the 32 claim records, and a
+walk in turn waits for ``po_evict_run_ready`` while its lane's run buffer is
+full. No small bound holds for ``W`` in this build. The longest waits of the top-level
 tests, several hundred cycles, are all of this kind, while the head advances
 in the same runs took at most two cycles.
 
@@ -615,11 +626,12 @@ Signal                       Dir     Width         Meaning
                                                    backpressure, in decision order.
 ``po_claim_afull``           po>     1             Fewer than 24 of the 32 record
                                                    entries free, from registers.
-``po_queue_busy``            po>     64            The queue is under a walk, from the
-                                                   command to its unlink.
+``po_queue_busy``            po>     64            The queue is under a walk of some
+                                                   lane, from the command handshake
+                                                   to its unlink.
 ``po_walk_*``, ``lm_walk_*``                       See the link memory.
 ``lm_evict_*``                                     See the link memory.
-``m_evict_valid``            po>     4             Eviction event, lane 0 only.
+``m_evict_valid``            po>     4             Eviction event, per lane.
 ``m_evict_queue``            po>     4x6
 ``m_evict_cell``             po>     4xCW
 ``m_evict_cells``            po>     4x7
@@ -638,12 +650,19 @@ Signal                       Dir     Width         Meaning
 Claim records enter a 32-entry FIFO, up to four per cycle in pipe order. A
 record is pushed four cycles after its descriptor's handshake and
 ``s_desc_ready`` is registered from ``po_claim_afull``, so the flag leaves
-room for six cycles of four records. The engine takes the classes of the
-head record from the lowest up and gives each class with named packets or
-beyond cells to the link memory as one walk. One walk runs at a time. The
-runs of the packet under eviction are kept in a 128-run buffer. The event
-and the report are registered one cycle after ``lm_evict_packet_valid``, and
-the packet's runs are then released to the free-cell manager.
+room for six cycles of four records. The dispatcher takes the classes of
+the head record from the lowest up and gives each class with named packets or
+beyond cells to a free lane as one walk, at most one a cycle. A class whose
+queue is under a walk of another lane waits, so the claims of one queue are
+served in decision order while up to four queues are walked at once. The
+record leaves the FIFO in the cycle its last class is issued.
+
+Each lane keeps its own named and beyond counts, registers its event and
+report one cycle after its ``lm_evict_packet_valid`` and drives them on its
+own ``m_evict`` lane, so up to four events come in one cycle. The runs of a
+lane's packet under eviction are kept in the lane's 128-run buffer and
+released at its event. The single free port to the free-cell manager takes
+released runs from the lanes in rotating order.
 
 Dequeue unit
 ~~~~~~~~~~~~
@@ -677,7 +696,12 @@ Not built
 
 The following parts of the architecture are not in this build.
 
-* Four push-out lanes. One walk runs at a time and every event uses lane 0.
+* Issue of several walks in one cycle. The dispatcher starts at most one
+  walk a cycle, so four walks started for the four claims of one cycle run a
+  cycle or more apart and their events rarely fall in one cycle.
+* Packet-spanning runs and the reading of two runs a cycle by one lane. A
+  lane evicts at most one packet at a time, so a hot queue of one-cell
+  packets is evicted far below the rate of one arrival a pipe and a cycle.
 * Window refill reads from the link memory. The window is refilled from the
   occupancy tracker's list of 32 packets, and a packet that falls off that
   list is never read back.

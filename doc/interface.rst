@@ -413,10 +413,11 @@ the response, packet or empty, is valid in exactly cycle ``g + 2``.
 ``START_WINDOW`` is a limit of the testbench, not a derived bound. The link
 memory's part of a start's wait is bounded: a head advance after an earlier
 start of the queue takes at most 264 cycles, and the splice of a packet
-just committed at most 1,572. A start also waits while the queue's oldest
+just committed at most 1,875. A start also waits while the queue's oldest
 linked packet is named by a claim whose eviction has not yet been reported,
-and the push-out engine serves the claims of all queues one walk at a time,
-in decision order, so that part of the wait has no small bound. The longest
+and the push-out engine serves the claims in decision order on four lanes,
+each claim waiting for a free lane, so that part of the wait has no small
+bound. The longest
 wait measured in the ``random`` test is 695 cycles.
 
 If the queue's oldest eligible packet may start, the response carries that
