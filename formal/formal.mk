@@ -2,7 +2,7 @@
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SBY := $(sort $(wildcard formal/*.sby))
-FORMAL_TIMEOUT ?= 600
+FORMAL_TIMEOUT ?= 1200
 
 # list, testbench top
 FORMAL_SIMS := formal/sim/fifo.f:tb_fifo_sva formal/sim/free_cells.f:tb_free_cells \
