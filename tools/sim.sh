@@ -19,7 +19,8 @@ status=$(mktemp "${TMPDIR:-/tmp}/sim_status.XXXXXX")
 trap 'rm -f "$status"' EXIT
 
 poppy sim -f "$list" --top "$top" --seed "$seed" \
-  --threads "${SIM_THREADS:-1}" --status "$status" --status-ended "$@"
+  --threads "${SIM_THREADS:-1}" --build-threads "${SIM_BUILD_THREADS:-1}" \
+  --status "$status" --status-ended "$@"
 rc=$?
 
 # exit 2 for a refused build, so that callers never count it as a failure of the test
