@@ -147,9 +147,11 @@ module sbm_link_queues #(
       wire [CELL_W-1:0] next = head_record[NEXT_LSB+:CELL_W];
 
       // A started head's cells can be freed and reused by a new tail of the
-      // same queue before the head advances, so the head is told from the
-      // tail by commit number, never by cell address.
-      wire single = (head_record[SEQ_LSB+:SEQ_W] == tail_record[SEQ_LSB+:SEQ_W]);
+      // same queue before the head advances, so the commit numbers must match.
+      // A head that is never started shares its commit number with every
+      // 65,536th packet behind it, so the cells must match as well.
+      wire single = (head_record[SEQ_LSB+:SEQ_W] == tail_record[SEQ_LSB+:SEQ_W]) &&
+          (head_cell_reg[q] == tail_cell_reg[q]);
       wire to_tail = !single && (next == tail_cell_reg[q]);
       wire idle = pending_reg[q] && !detach_wait_reg[q];
 
@@ -251,7 +253,8 @@ module sbm_link_queues #(
     splice_length
   };
   wire [REC_W-1:0] old_tail_record = set_next(before_tail_record, splice_first_cell);
-  wire old_tail_single = (before_tail_record[SEQ_LSB+:SEQ_W] == before_head_record[SEQ_LSB+:SEQ_W]);
+  wire old_tail_single = (before_tail_record[SEQ_LSB+:SEQ_W] == before_head_record[SEQ_LSB+:SEQ_W]) &&
+      (before_tail == before_head);
   wire write_old_tail = splice && before_present && !old_tail_single;
 
   // pending starts
