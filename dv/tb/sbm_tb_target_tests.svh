@@ -245,6 +245,8 @@ task automatic test_target_ingress();
     pushouts += target_pushouts;
     drops += target_policy_drops;
     rounds++;
+    $display("[%0d] target_ingress round %0d: %0d of %0d cycles measured, %0d ready", cycle,
+             rounds, cycles, window, ready);
     target_stop_source();
     target_classes.delete();
     if (cycles < window) drain();

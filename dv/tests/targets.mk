@@ -4,6 +4,9 @@ TARGET_LIST := dv/tests/targets.tsv
 TARGET_BUILD = $(BUILD)/targets
 TARGET_TABLE = $(TARGET_BUILD)/test/runs_targets.tsv
 
+# seconds a run, for the full-size rows of about 1,250,000 cycles
+TARGET_TIMEOUT ?= 14400
+
 .PHONY: targets
 
 targets:
@@ -13,7 +16,7 @@ targets:
 		{ print $$1 "\tlist\t" $$2 "\t" $$3 } END { exit bad }' $(TARGET_LIST) >$(TARGET_TABLE)
 	@test -s $(TARGET_TABLE) || { echo "targets: nothing to run in $(TARGET_LIST)"; exit 1; }
 	@echo "running $$(wc -l <$(TARGET_TABLE)) target runs on $(JOBS) jobs, logs in $(TARGET_BUILD)/test"
-	@seq 1 $$(wc -l <$(TARGET_TABLE)) | $(RUNNER_ENV) BUILD=$(TARGET_BUILD) \
+	@seq 1 $$(wc -l <$(TARGET_TABLE)) | $(RUNNER_ENV) BUILD=$(TARGET_BUILD) TEST_TIMEOUT=$(TARGET_TIMEOUT) \
 		xargs -P $(JOBS) -n 1 scripts/tests.sh one $(TARGET_TABLE)
 	@echo; echo "targets"; failed=0; \
 	while IFS=$$'\t' read -r name kind seed args; do \
