@@ -119,3 +119,67 @@ task automatic test_r6_resv_overshoot();
   drain();
   check_all_free("r-6");
 endtask
+
+// a packet that is never requested stays the head of queue 0 while 65,536
+// newer packets commit behind it, most of them pushed out again, so the
+// queue's tail takes the head's commit number while both are linked
+task automatic test_old_head_wrap();
+  int old_id;
+  int counted;
+  int committed = 0;
+  int round = 0;
+  bit backlog;
+  if (!need_cells(1024)) return;
+  send_and_wait(0, 0, 0, 128, old_id);
+  fill_queue(0, 0, NUM_CELLS - 65, 1);
+  fill_queue(1, 6, 64, 8);
+  settle();
+  check(free_cell_count() == 0, $sformatf("old head: %0d cells left free", free_cell_count()));
+  committed = NUM_CELLS - 64;
+  counted = next_packet_id;
+
+  // arrivals of ports 1 to 7 evict the newest packets of queue 0, and their
+  // dequeues free the cells for the next packets of queue 0
+  while (committed < 65536 - 24) begin
+    send(round % NUM_PIPES, 1 + round % 7, 7, 1024);
+    for (int k = 0; k < 8; k++) send((round + 1 + k) % NUM_PIPES, 0, 0, 128);
+    round++;
+    do begin
+      @(posedge clk);
+      for (int j = 1; j < NUM_PORTS; j++)
+        if (!deq_busy[j] && !s_deq_valid[j] && directed_deq[j].size() == 0 &&
+            queue_list[j*8+7].size() != 0)
+          directed_deq[j].push_back(7);
+      while (counted < next_packet_id && packets[counted].code != -1) begin
+        if (packets[counted].queue == 0 &&
+            (packets[counted].code == ADMIT || packets[counted].code == ADMIT_PUSHOUT))
+          committed++;
+        counted++;
+      end
+      backlog = 0;
+      for (int p = 0; p < NUM_PIPES; p++) if (directed_desc[p].size() > 6) backlog = 1;
+    end while (backlog);
+  end
+  wait_ingress_idle();
+  check(packets[old_id].state == PKT_QUEUED, "old head: the old head packet left its queue");
+
+  // the commits that reach the head's number again stay queued
+  for (int j = 1; j < NUM_PORTS; j++)
+    while (queue_list[j*8+7].size() != 0) dequeue_one(j, 7);
+  while (queue_list[14].size() != 0) dequeue_one(1, 6);
+  settle();
+  for (int k = 0; k < 48; k++) send(k % NUM_PIPES, 0, 0, 128);
+  wait_ingress_idle();
+  settle();
+  while (counted < next_packet_id) begin
+    if (packets[counted].queue == 0 &&
+        (packets[counted].code == ADMIT || packets[counted].code == ADMIT_PUSHOUT))
+      committed++;
+    counted++;
+  end
+  $display("[%0d] old head: %0d commits to queue 0 in %0d rounds", cycle, committed, round);
+  check(committed > 65536, $sformatf("old head: only %0d commits to queue 0", committed));
+  check(packets[old_id].state == PKT_QUEUED, "old head: the old head packet left its queue");
+  drain();
+  check_all_free("old head");
+endtask

@@ -460,6 +460,7 @@ task automatic run_test(string name);
     "window_refill_region": test_window_refill_region();
     "reset_claims": test_reset_claims();
     "dr15": test_dr15();
+    "old_head_wrap": test_old_head_wrap();
     "cases": test_cases();
     "config_timing": test_config_timing();
     "dt_smoke": test_dt_smoke();
