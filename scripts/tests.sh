@@ -6,7 +6,8 @@ OUT=$BUILD/test
 JOBS=${JOBS:-$(nproc)}
 CC=${CC:-gcc}
 CFLAGS=${CFLAGS:--O2 -Wall -std=c99}
-TEST_TIMEOUT=${TEST_TIMEOUT:-900}
+# a wall-clock guard only, as every test also has its own cycle limit
+TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
 SIM=${SIM:-}
 
 MODEL_SOURCES="dv/model/test_model.c dv/model/sbm_model.c"
