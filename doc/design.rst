@@ -107,14 +107,15 @@ registers when that packet is the tail and from the record RAM otherwise,
 so the queue's ``lm_head_valid`` is low from ``g + 1`` for one cycle, or
 for two or more while the record is read.
 
-The head advance tells a one-packet queue from a longer one by comparing the
-commit numbers (``seq``) of the head and tail records, never their first
-cells. The started head's cells are freed by the dequeue port while the
+The head advance tells a one-packet queue from a longer one by comparing
+both the commit numbers (``seq``) and the first cells of the head and tail
+records. The started head's cells are freed by the dequeue port while the
 advance may still wait for its read, and a freed first cell can come back as
-the first cell of a new tail of the same queue. Commit numbers of one queue
-repeat only after 65,536 commits, far more than can happen while a head
-advance is pending. The splice that finds a one-packet queue uses the same
-comparison.
+the first cell of a new tail of the same queue, so equal cells alone do not
+make one packet. A head that is never started can stay while 65,536 newer
+packets commit behind it, and the tail then carries the head's commit
+number, so equal numbers alone do not either. The splice that finds a
+one-packet queue uses the same comparison.
 
 An eviction walk removes a span of adjacent packets from the middle or the
 top of the list and links the packet below the span to the one above it in
