@@ -70,15 +70,21 @@ First review
      - One walk at a time cannot sustain 1.68 claims per cycle on different
        queues.
      - high
-     - Four walks on four queues. Not built yet: the present engine has one
-       walk and serves the claims of all queues in decision order.
-     - ``four_queue_claims`` (fails, listed in the known issues)
+     - Four walks on four queues. Built: four lanes, each with its own walker
+       and record reads in the link memory. The dispatcher starts one walk a
+       cycle and keeps the claims of one queue in decision order.
+     - ``lanes_random``, ``reset_lanes``, ``walk_meets_dequeue``, unit
+       ``tb_link_mem`` (four claims in one cycle), formal ``link_mem``;
+       ``four_queue_claims`` fails (listed in the known issues)
    * - DR-7
      - Two event lanes cannot report four evicted packets per cycle.
      - high
-     - Four event lanes at the ports. The present engine uses lane 0.
-     - ``four_queue_claims`` and the cover point ``evict_four_lanes``
-       (fails and is excluded, listed in the known issues)
+     - Four event lanes at the ports, one per walker. Four events in one
+       cycle are reached in the link memory's unit testbench. At the top
+       level the walks start a cycle apart, and no more than two events
+       were seen in one cycle.
+     - unit ``tb_link_mem``; ``four_queue_claims`` and the cover point
+       ``evict_four_lanes`` (fail, listed in the known issues)
    * - DR-8
      - Four dependent decisions with an 8-way maximum take about 40 ns.
      - high
@@ -135,8 +141,9 @@ Second reading
      - One hot queue served by one walk reading two runs per cycle cannot
        level 51,800 one-cell runs at 3.36 cells per cycle.
      - high
-     - Not built yet. The push-out engine has one walk, which evicts 0.167
-       one-cell packets per cycle on the hot queue against 1.68.
+     - Not built yet. A lane evicts one packet at a time and runs never
+       span packets, so the one lane on the hot queue evicts 0.168 one-cell
+       packets per cycle against 1.68.
      - ``hot_queue_129``, ``hot_queue_64`` (both fail, listed in the known
        issues)
    * - R-4

@@ -160,7 +160,8 @@ Test                         What it covers
                              cycles, and nine tenths of the arrivals must push out.
 ``four_queue_claims``        Four ports of equal length and arrivals to the other four, so that
                              the four claims of a cycle name four queues (DR-6, DR-7). Four
-                             eviction events must appear in one cycle.
+                             eviction events must appear in one cycle, every lane must be used,
+                             and some cycle must carry events of all four claimed queues.
 ``head_reuse``,              A head packet of 1 to 72 cells starts with at most two other cells
 ``head_reuse_latency1``      free, alone or with a packet behind it, and an arrival to the same
                              queue follows 0 to ``READ_LATENCY`` + 4 cycles after its first
@@ -171,8 +172,26 @@ Test                         What it covers
                              claims of one cell, of the packet's cells and of more. The start
                              comes one cycle before, in the cycle of, or one cycle after the
                              claim's decision, each at least five times (DR-13).
-``reset_lanes``              Reset while claims on four queues wait for their evictions, then
-                             traffic with push-out.
+``reset_lanes``              Reset in a cycle with events of four victim queues while each still
+                             has claims left, so four walks are under way, then traffic with
+                             push-out. A round that reaches no such cycle is reset anyway and
+                             fails.
+``walk_meets_dequeue``       The class 0 queues of ports 0 to 3 claimed down to their heads by
+                             four arrivals in one cycle, with dequeue requests from six cycles
+                             before to twelve after the descriptors, in four variants (named
+                             packets, one named 10-cell head, a head taken beyond the window,
+                             the head as straddler). A head either starts by the claim's
+                             decision and is never evicted, or is evicted with an empty
+                             response. Both kinds of meeting must occur.
+``lanes_random``             Full-load random traffic on hot classes of all ports, 4 x 6,000
+                             cycles. It reports events per cycle and the time from a push-out
+                             verdict to the last event its claim implies, and fails on any
+                             unexplained event or claimed cell left unevicted, or when no
+                             cycle has push-outs on four victim queues.
+``old_head_wrap``            A packet stays at the head of queue 0 while more than 65,536 newer
+                             packets commit behind it and are pushed out or dequeued, so the
+                             tail takes the head's commit number. The head must then start
+                             as the oldest packet.
 ============================ ===================================================================
 
 Corner cases of the requirements
@@ -292,13 +311,16 @@ Checker                            Main properties
 ``sbm_addr_tree_checker``          Request queue room, requests that only grow until granted,
                                    deliveries in order into reserved slots, write beats held
                                    with legal and distinct cells, appends equal to the beats.
-``sbm_link_mem_checker``           One link RAM grant per cycle, walks and runs held, record
+``sbm_link_mem_checker``           One link RAM grant per cycle, walks and runs held per lane,
+                                   no two walkers on one queue, one unlink and at most one
+                                   successor read per cycle, one read per record bank, record
                                    writes with room, head valid rules, unlinks apart from
                                    starts and head advances.
-``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, one walk at a time,
-                                   events only after a packet, lanes 1 to 3 idle, reports equal
-                                   to their events, beyond reports summing to the claim, run
-                                   buffer room and release.
+``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, one new walk a cycle,
+                                   no two lanes on one queue, busy queues the OR of the lanes,
+                                   one event per lane and cycle only after that lane's packet,
+                                   reports equal to their events, beyond reports summing to the
+                                   claim, run buffer room and release per lane.
 ``sbm_dequeue_checker``            Start two or more cycles after the request, first beat
                                    exactly two cycles after the answer, beats held, empty beat
                                    shape, frees after ``READ_LATENCY``.
@@ -376,35 +398,33 @@ is reached by ``random_65536``, ``reset_full`` and the short target runs.
 Formal
 ------
 
-``make formal`` runs SymbiYosys on small instances (``formal/README.rst``).
-The FIFO has a full proof of order and of nothing lost or duplicated. The
-free-cell manager has bounded proofs at 128 cells of the exclusive ownership
-of a watched cell and of the bank and list bookkeeping. The link memory
-harness checks splices in commit order, heads, walks and evicted packets at
-16 cells to depth 20, but ``formal/link_mem.sby`` still lists
-``rtl/sbm_link_detach.v``, which is no longer in the repository, and does not
-list ``rtl/sbm_link_queues.v``, so that proof does not build.
+``make formal`` runs SymbiYosys on small instances (``formal/README.rst``),
+seven tasks in all. The FIFO has a full proof of order and of nothing lost
+or duplicated. The free-cell manager has bounded proofs at 128 cells of the
+exclusive ownership of a watched cell (depth 11) and of the bank and list
+bookkeeping (depth 15). The link memory harness, at 16 cells with its four
+walkers, checks splices in commit order, heads, walks and evicted packets
+(``walk``, depth 11), the head and tail registers and the records' links
+(``lists``, depth 11), commit order with two pipes (``pipes``, depth 9), and
+reaches its cover points, among them two lanes evicting in one cycle
+(``cover``, depth 11).
 
-The admission and occupancy proof is not run at present. The front end
-reports combinational loops and multiple drivers in the rebuilt decision
-loop, and the model was not ready within the 300 s limit, so ``make formal``
-has no admission proof. Its properties (``F`` within bounds, conservation of
-cells, ``elig <= len``, verdict latency, no packet named twice, the start
-rule near a claimed region) are checked only as concurrent assertions in
-``make formal-sim``, on random legal stimulus at 256 cells.
+The admission and occupancy properties have no proof. They (``F`` within
+bounds, conservation of cells, ``elig <= len``, verdict latency, no packet
+named twice, the start rule near a claimed region) are checked as concurrent
+assertions in ``make formal-sim``, on random legal stimulus at 256 cells.
 
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 36 one-line faults drawn across the units.
-They are applied to copies of the RTL by ``make mutants`` and run against the
-named test, which must fail. ``dv/mutants/README.rst`` gives the rules.
-
-Fourteen rows name a line that is no longer in its file, or a file that was
-removed, so the runner reports them as gone: ``admit-01`` to ``-03`` and
-``-05``, ``occupancy-01`` to ``-03``, ``link_mem-01``, ``-02`` and ``-04`` to
-``-06``, ``pushout-01`` and ``-02``. No live row covers ``sbm_admit_loop.v``,
-``sbm_admit_step.v``, ``sbm_link_queues.v`` or ``sbm_link_walk.v``.
+``dv/mutants/mutants.tsv`` holds 52 one-line faults drawn across the units
+(admission 6, occupancy 7, free cells 7, address tree 1, tree pipe 5, link
+memory 12, push-out 7, dequeue 4, registers 2, statistics 1). They are
+applied to copies of the RTL by ``make mutants`` and run against the named
+test, which must fail. ``dv/mutants/README.rst`` gives the rules. A survivor
+counts only when its proof in ``dv/mutants/equivalence/`` shows it
+equivalent, and ``dv/mutants/waived.tsv`` holds the one waived row with its
+reason.
 
 Runs on the present RTL
 -----------------------
