@@ -460,17 +460,29 @@ Run                            Result      Note
 ``reset_full_65536``           Passes      Reset with 16 and 38 claimed packets not yet
                                            evicted. The buffer filled in about 21,000
                                            cycles.
-``hot_queue_129``              Fails       0.167 evicted packets per cycle, lane 0 only.
-``hot_queue_64``               Fails       0.100 evicted packets per cycle, lane 0 only.
-``line_rate_64``               Fails       Every pipe ready in 3.62 % of 20,000 cycles.
-``four_queue_claims``          Fails       At most one eviction event in a cycle.
+``hot_queue_129``              Fails       0.168 evicted packets per cycle, one lane on the
+                                           hot queue.
+``hot_queue_64``               Fails       0.102 evicted packets per cycle.
+``line_rate_64``               Fails       Every pipe ready in 16.98 % of 20,000 cycles,
+                                           before the walkers had their own record reads.
+``four_queue_claims``          Fails       At most two eviction events in one cycle.
 ``head_reuse``                 Passes      33 of 48 arrivals took a cell of the head, 15
                                            of them committed while the head was read.
 ``head_reuse_latency1``        Passes      Seed 2. 41 of 48 arrivals took a cell of the
                                            head, 20 of them committed while the head was
                                            read.
 ``start_claim_consecutive``    Passes      Each order of start and claim 30 times.
-``reset_lanes``                Passes
+``reset_lanes``                Fails       No cycle with events of all four victim queues
+                                           before the reset, in each of three rounds.
+``walk_meets_dequeue``         Passes
+``lanes_random``               Passes      24,000 cycles: one event in 2,052 cycles, two in
+                                           344, three in 32, four in none. Eviction time
+                                           from a verdict to the last event of its claim
+                                           at most 512 cycles, mean 69.2.
+``old_head_wrap``              Fails       Before the one-packet test compared first
+                                           cells, at cycle 211,178 on the single-walk
+                                           design. Not yet run to its end on the present
+                                           design, see the CI log.
 ============================== =========== ==================================================
 
 Known weaknesses
@@ -484,9 +496,20 @@ Known weaknesses
 * In ``formal-sim`` a start rarely meets a claimed region whose head is
   larger than the cells below it, so the start rule near regions is weakly
   exercised there. ``tb_decision`` and the model cover it.
-* The push-out engine uses lane 0 only, so claims served on four queues at
-  once and four eviction events in one cycle (DR-6, DR-7) are not reached.
-  ``four_queue_claims`` and ``line_rate_64`` fail on it.
+* The dispatcher starts one walk a cycle, so four eviction events in one
+  cycle (DR-7) are reached only in the link memory's unit testbench, and
+  ``four_queue_claims`` fails on it.
+* A search walk of a claim with beyond cells only passes over the packets
+  committed after the claim by comparing 16-bit commit numbers. A packet
+  more than 32,768 commits older than the claim would be passed over too. No
+  test reaches this, and a fix that counts the packets spliced after the
+  claim failed the link memory's unit testbench with four lanes and was not
+  kept.
+* ``target_throughput_full`` (``make targets``, 65,536 cells) fails at cycle
+  537,916 on the single-walk design: a walk loads the named first cell of a
+  claim on queue 0 and finds another packet's record there, so a queue's
+  tail record was stale after the walk before it. The cause is not found,
+  and the run was not repeated on the present design.
 * A queue that takes no commits can name at most its 32 tracked packets,
   because the window is refilled only from the tracked list. Once they are
   claimed, each claim on the queue goes beyond the window and holds every

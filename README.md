@@ -52,6 +52,8 @@ dequeues them. Two builds come from one RTL: SBM-PO (push-out) and SBM-DT
   gives eight allocations and takes sixteen freed cells per cycle.
 - Queues linked packet to packet through packet records, so an eviction
   walk jumps to the packet a claim names and a commit is never held by it.
+- Four eviction lanes, each with its own walker in the link memory, walking
+  four queues at once and reporting on four event lanes.
 - Dequeue of whole packets per egress port, with the first beat two cycles
   after the start, and cells freed after the packet buffer's read latency.
 - APB4 registers: identification, status, free count, reservations, alphas,
@@ -106,37 +108,49 @@ installs missing packages and calls the test command.
 |---|---|---|
 | Verdict latency | exactly 4 cycles on each of 11,212 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
 | Priority inversions, three-class mix | 0.00 % of 644 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.47 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
-| Ingress ready, 129-byte push-out load | 4.63 % of 40,000 cycles at 1,024 cells, 76 % of arrivals pushing out (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
+| Ingress ready, 129-byte push-out load | 4.63 % of 40,000 cycles at 1,024 cells, 76 % of arrivals pushing out (target 99.9 % of 1,000,000), single-walk design | `make test` (`target_ingress_short`) |
+| Ingress ready, full size and length | 7.03 % of 1,000,000 cycles at 65,536 cells, 50.4 % of 281,244 arrivals pushing out (target 99.9 %), single-walk design | `make targets` (`target_ingress_full`) |
+| Ingress ready, 64-byte line rate | 16.98 % of 20,000 cycles at 1,024 cells, every arrival pushing out (target 99.9 %), four lanes before the walkers had their own record reads | `make sim TEST=line_rate_64` |
+| Hot queue of one-cell packets | 0.168 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.102 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make sim TEST=hot_queue_129`, `make sim TEST=hot_queue_64` |
 | Throughput against the ideal model | 30.7 % short over 50,000 cycles at 1,024 cells (target within 1 %) | `make test` (`target_throughput_short`) |
 | Fragmentation overhead | skewed 0.0 % over 150 bursts at 1,024 cells (target 0.2 %) | `make test` (`target_fragmentation_short`) |
+| Fragmentation overhead, full size | skewed 0.0000 % of 119,540 arrivals over 3,000 bursts at 65,536 cells (target 0.2 %), single-walk design. The uniform and Zipfian runs were stopped before their end | `make targets` (`target_fragmentation_skewed_full`) |
 | Worst setup slack at 400 MHz, full size | -12,181 ps (decision loop), before the banked link memory and the tracked lists | `make synth` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
 | Cells, registers, area, full size | 1,465,336 cells, 96,266 registers, 618,905 um2 of which 442,503 um2 in 176 RAM macros, before the banked link memory and the tracked lists | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 26.6 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
-| Mutants | 46 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
-| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
+| Mutants | 52 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
+| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
 [doc/synthesis.rst](doc/synthesis.rst). The figures of `make test` come from
-its short runs at 1,024 cells. The full-length runs of `make targets` were not
-repeated after the link memory was banked and the windows gained tracked
-lists, and the full-size runs of targets 1, 2 and 5 (65,536 cells, 1,000,000
-cycles) have not been made. No layout (`make pnr`) has been run.
+its short runs at 1,024 cells. The full-size rows of `make targets` (65,536
+cells, about 1,000,000 cycles each) were run on the single-walk design before
+the four lanes. There, target 2 (skewed) was met and target 1 missed, and
+the throughput run (target 5) failed on a design fault at cycle 537,916
+(see the known issues), so target 5 has no full-size figure. The 1,024-cell
+rows of `make targets` were not repeated after the link memory was banked,
+and none of the full-size rows after the four lanes. No layout (`make pnr`)
+has been run, and `make synth` was not repeated: two attempts during the
+same runs were stopped by the machine's memory limit.
 
 ## Known issues
 
 | Item | Reason |
 |---|---|
 | Timing at 400 MHz missed by 12.2 ns | The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
-| Ingress ready and throughput targets missed | The push-out engine runs one eviction walk at a time on lane 0 and serves the claims of all queues in decision order. Banking the link memory left ingress ready where it was (5.77 % against 5.78 %), so the walk is the limit. Four eviction lanes and the reclaimed-cell path of the address tree are not built (DR-6, DR-7, R-3). The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64` and `four_queue_claims` fail on this and are listed in `dv/tests/known_issues.tsv`. |
-| Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the single walk. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,572 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
-| Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which the one walk serves one claim at a time. |
+| Ingress ready and throughput targets missed | The push-out engine has four lanes, but a lane evicts one packet at a time, runs never span packets, and the dispatcher starts one walk a cycle. A hot queue is served by one lane at about a tenth of the rate it needs (R-3), and four events in one cycle are not reached at the top level (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `four_queue_claims` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
+| Full-size throughput run fails | `target_throughput_full` (`make targets`) failed at cycle 537,916 on the single-walk design: a walk loaded the named first cell of a claim and found another packet's record there, and a start then answered with that cell. The cause is not found, and the run has not been repeated on the four-lane design. A separate fault found while looking for it, a head left in place while 65,536 newer packets commit behind it, is fixed and covered by `old_head_wrap`. |
+| Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. No test reaches this. |
+| Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
+| Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
 | No eviction deadline | The specification gives none (`EVICT_WINDOW` is not yet stated), and the testbench checks only that every expected eviction appears by the end of a test. |
 | Beyond-window walk from the tail | A claim with only beyond-window cells walks down from the queue's tail past packets committed after it, one packet record a cycle. |
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
+| CI time | `make ci` took about 115 minutes on this machine at the last landing, far over the half-hour aim. Most of it is the instrumented coverage build at -O0 and the test stage. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
 | Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. The coverage figures of the rebuilt design have not been recorded here, and its instrumented runs at full size take several minutes each. |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
