@@ -463,8 +463,7 @@ Run                            Result      Note
 ``hot_queue_129``              Fails       0.168 evicted packets per cycle, one lane on the
                                            hot queue.
 ``hot_queue_64``               Fails       0.102 evicted packets per cycle.
-``line_rate_64``               Fails       Every pipe ready in 16.98 % of 20,000 cycles,
-                                           before the walkers had their own record reads.
+``line_rate_64``               Fails       Every pipe ready in 16.98 % of 20,000 cycles.
 ``four_queue_claims``          Fails       At most two eviction events in one cycle.
 ``head_reuse``                 Passes      33 of 48 arrivals took a cell of the head, 15
                                            of them committed while the head was read.
@@ -479,10 +478,9 @@ Run                            Result      Note
                                            344, three in 32, four in none. Eviction time
                                            from a verdict to the last event of its claim
                                            at most 512 cycles, mean 69.2.
-``old_head_wrap``              Fails       Before the one-packet test compared first
-                                           cells, at cycle 211,178 on the single-walk
-                                           design. Not yet run to its end on the present
-                                           design, see the CI log.
+``old_head_wrap``              Passes      65,568 commits to queue 0 behind its head.
+                                           Before the one-packet test compared first
+                                           cells it failed at cycle 211,178.
 ============================== =========== ==================================================
 
 Known weaknesses

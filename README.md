@@ -106,13 +106,13 @@ installs missing packages and calls the test command.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Verdict latency | exactly 4 cycles on each of 11,212 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
-| Priority inversions, three-class mix | 0.00 % of 644 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.47 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
-| Ingress ready, 129-byte push-out load | 4.63 % of 40,000 cycles at 1,024 cells, 76 % of arrivals pushing out (target 99.9 % of 1,000,000), single-walk design | `make test` (`target_ingress_short`) |
+| Verdict latency | exactly 4 cycles on each of 12,825 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
+| Priority inversions, three-class mix | 0.00 % of 1,392 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.29 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
+| Ingress ready, 129-byte push-out load | 17.63 % of 40,000 cycles at 1,024 cells, 72 % of arrivals pushing out (target 99.9 % of 1,000,000); 4.63 % on the single-walk design | `make test` (`target_ingress_short`) |
 | Ingress ready, full size and length | 7.03 % of 1,000,000 cycles at 65,536 cells, 50.4 % of 281,244 arrivals pushing out (target 99.9 %), single-walk design | `make targets` (`target_ingress_full`) |
-| Ingress ready, 64-byte line rate | 16.98 % of 20,000 cycles at 1,024 cells, every arrival pushing out (target 99.9 %), four lanes before the walkers had their own record reads | `make sim TEST=line_rate_64` |
-| Hot queue of one-cell packets | 0.168 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.102 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make sim TEST=hot_queue_129`, `make sim TEST=hot_queue_64` |
-| Throughput against the ideal model | 30.7 % short over 50,000 cycles at 1,024 cells (target within 1 %) | `make test` (`target_throughput_short`) |
+| Ingress ready, 64-byte line rate | 16.98 % of 20,000 cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
+| Hot queue of one-cell packets | 0.168 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.102 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make test` (`hot_queue_129`, `hot_queue_64`, listed known failures) |
+| Throughput against the ideal model | 31.8 % short over 50,000 cycles at 1,024 cells (target within 1 %) | `make test` (`target_throughput_short`) |
 | Fragmentation overhead | skewed 0.0 % over 150 bursts at 1,024 cells (target 0.2 %) | `make test` (`target_fragmentation_short`) |
 | Fragmentation overhead, full size | skewed 0.0000 % of 119,540 arrivals over 3,000 bursts at 65,536 cells (target 0.2 %), single-walk design. The uniform and Zipfian runs were stopped before their end | `make targets` (`target_fragmentation_skewed_full`) |
 | Worst setup slack at 400 MHz, full size | -12,181 ps (decision loop), before the banked link memory and the tracked lists | `make synth` |
