@@ -323,6 +323,7 @@ module sbm_link_mem #(
   wire [  LANES*REC_W-1:0] walk_tail_record;
   wire [  LANES*SEQ_W-1:0] walk_splice_seq;
   wire [        LANES-1:0] walk_detach_busy;
+  wire [        LANES-1:0] walk_tail_evicted;
   wire                     snoop_valid;
   wire [      QUEUE_W-1:0] snoop_queue;
   wire [       CELL_W-1:0] snoop_old_tail;
@@ -367,6 +368,7 @@ module sbm_link_mem #(
           .command_seq       (po_walk_seq[lane*SEQ_W+:SEQ_W]),
           .queue             (walk_queue[lane*QUEUE_W+:QUEUE_W]),
           .busy              (walk_busy[lane]),
+          .tail_evicted      (walk_tail_evicted[lane]),
           .present           (walk_present[lane]),
           .head_cell         (walk_head_cell[lane*CELL_W+:CELL_W]),
           .head_record       (walk_head_record[lane*REC_W+:REC_W]),
@@ -513,6 +515,7 @@ module sbm_link_mem #(
       .walk_tail_record   (walk_tail_record),
       .walk_splice_seq    (walk_splice_seq),
       .walk_detach_busy   (walk_detach_busy),
+      .walk_tail_evicted  (walk_tail_evicted),
       .snoop_valid        (snoop_valid),
       .snoop_queue        (snoop_queue),
       .snoop_old_tail     (snoop_old_tail),

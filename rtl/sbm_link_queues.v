@@ -39,6 +39,7 @@ module sbm_link_queues #(
     output wire [       `SBM_PIPES*REC_W-1:0] walk_tail_record,
     output wire [  `SBM_PIPES*`SBM_SEQ_W-1:0] walk_splice_seq,
     output wire [             `SBM_PIPES-1:0] walk_detach_busy,
+    input  wire [             `SBM_PIPES-1:0] walk_tail_evicted,
 
     output wire                    snoop_valid,
     output wire [`SBM_QUEUE_W-1:0] snoop_queue,
@@ -255,7 +256,19 @@ module sbm_link_queues #(
   wire [REC_W-1:0] old_tail_record = set_next(before_tail_record, splice_first_cell);
   wire old_tail_single = (before_tail_record[SEQ_LSB+:SEQ_W] == before_head_record[SEQ_LSB+:SEQ_W]) &&
       (before_tail == before_head);
-  wire write_old_tail = splice && before_present && !old_tail_single;
+
+  // walkers on the spliced queue
+  reg [LANES-1:0] splice_walked;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      splice_walked[i] = (walk_queue[i*QUEUE_W+:QUEUE_W] == splice_queue);
+    end
+  end
+
+  // the unlink of the same cycle leaves a live tail
+  wire old_tail_evicted = (|(walk_tail_evicted & splice_walked)) && !from_unlink;
+  wire write_old_tail = splice && before_present && !old_tail_single && !old_tail_evicted;
 
   // pending starts
   reg [QUEUES-1:0] granted;

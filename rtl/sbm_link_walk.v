@@ -19,6 +19,7 @@ module sbm_link_walk #(
 
     output wire [`SBM_QUEUE_W-1:0] queue,
     output wire                    busy,
+    output wire                    tail_evicted,
     input  wire                    present,
     input  wire [      CELL_W-1:0] head_cell,
     input  wire [       REC_W-1:0] head_record,
@@ -269,10 +270,11 @@ module sbm_link_walk #(
     case (state_reg)
       STATE_IDLE: begin
         if (command_valid) begin
-          named_next  = command_named;
+          named_next = command_named;
           beyond_next = command_beyond;
           search_next = (command_named == {NAMED_W{1'b0}});
-          state_next  = STATE_WAIT;
+          newest_tail_next = 1'b0;
+          state_next = STATE_WAIT;
         end
       end
 
@@ -430,6 +432,10 @@ module sbm_link_walk #(
   assign command_ready = (state_reg == STATE_IDLE);
   assign queue = queue_reg;
   assign busy = (state_reg != STATE_IDLE);
+
+  // The evicted tail's cells may already start a packet of another queue, so
+  // a splice after it must not write its record.
+  assign tail_evicted = newest_tail_reg && (state_reg != STATE_IDLE);
 
   // one record read at a time: load, prefetch below, or the successor
   assign record_request = ((state_reg == STATE_LOAD) && load_ram) || below_request ||
