@@ -1337,4 +1337,23 @@ module tb #(
     $finish;
   end
 
+  // record writes go only to cells of a packet of the writing queue
+  always @(posedge clk) begin : record_writes
+    int address;
+    int writer;
+    if (rst_n) begin
+      for (int slot = 0; slot < 3; slot++) begin
+        if (dut.link_mem.u_queues.u_records.push[slot]) begin
+          address = dut.link_mem.u_queues.u_records.push_cell[slot*CELL_W+:CELL_W];
+          writer = (slot == 2) ? dut.link_mem.u_queues.splice_queue :
+              dut.link_mem.u_queues.unlink_queue;
+          if (cell_state[address] != CELL_FREE && packets[cell_owner[address]].queue != writer)
+            check(0, $sformatf(
+                  "record write %0d of queue %0d to cell %0d, which starts packet %0d of queue %0d",
+                  slot, writer, address, cell_owner[address], packets[cell_owner[address]].queue));
+        end
+      end
+    end
+  end
+
 endmodule
