@@ -139,7 +139,9 @@ on one queue consistent.
 * A splice in the cycle of an unlink is applied after it, and takes the new
   tail from the registers that the unlink leaves. A walk keeps a flag when
   its newest evicted packet is the tail, because the cells of that packet
-  may be freed and reused by a new tail before the unlink.
+  may be freed and reused by a new tail before the unlink. While the flag
+  is set, a splice after that packet does not write the packet's record,
+  because its first cell may already start a packet of another queue.
 
 Decision pipeline
 -----------------

@@ -30,7 +30,9 @@ run and drives it as the neighbours of the block would.
   port and class, with its cells in address order, and no packet of a queue
   may start after a younger packet of that queue has started. An eviction
   must name the first cell and the cells of a whole queued packet of its
-  queue.
+  queue. Every packet record the link memory writes must go to a free cell
+  or to a cell of a packet of the writing queue (a white-box check on the
+  record write queue's pushes).
 * Every descriptor, verdict, write address, request, first beat, non-empty
   beat, eviction and reservation or alpha write is passed to the reference model in the
   cycle it is seen. The model's tick at the end of each cycle returns
@@ -183,11 +185,12 @@ Test                         What it covers
                              the head as straddler). A head either starts by the claim's
                              decision and is never evicted, or is evicted with an empty
                              response. Both kinds of meeting must occur.
-``lanes_random``             Full-load random traffic on hot classes of all ports, 4 x 6,000
-                             cycles. It reports events per cycle and the time from a push-out
+``lanes_random``,            Full-load random traffic on hot classes of all ports, 4 x 6,000
+``lanes_random_seed2``       cycles. It reports events per cycle and the time from a push-out
                              verdict to the last event its claim implies, and fails on any
                              unexplained event or claimed cell left unevicted, or when no
-                             cycle has push-outs on four victim queues.
+                             cycle has push-outs on four victim queues. Seed 2 failed the
+                             record write check before splices skipped an evicted tail.
 ``old_head_wrap``            A packet stays at the head of queue 0 while more than 65,536 newer
                              packets commit behind it and are pushed out or dequeued, so the
                              tail takes the head's commit number. The head must then start
@@ -503,11 +506,10 @@ Known weaknesses
   test reaches this, and a fix that counts the packets spliced after the
   claim failed the link memory's unit testbench with four lanes and was not
   kept.
-* ``target_throughput_full`` (``make targets``, 65,536 cells) fails at cycle
-  537,916 on the single-walk design: a walk loads the named first cell of a
-  claim on queue 0 and finds another packet's record there, so a queue's
-  tail record was stale after the walk before it. The cause is not found,
-  and the run was not repeated on the present design.
+* ``target_throughput_full`` (``make targets``, 65,536 cells) was run on the
+  single-walk design only, first failing at cycle 537,916 on a record
+  written into a reused cell by a splice after an evicted tail, then, with
+  the fix, passing. It was not repeated on the present design.
 * A queue that takes no commits can name at most its 32 tracked packets,
   because the window is refilled only from the tracked list. Once they are
   claimed, each claim on the queue goes beyond the window and holds every
