@@ -509,7 +509,8 @@ Known weaknesses
 * ``target_throughput_full`` (``make targets``, 65,536 cells) was run on the
   single-walk design only, first failing at cycle 537,916 on a record
   written into a reused cell by a splice after an evicted tail, then, with
-  the fix, passing. It was not repeated on the present design.
+  the fix and a search change that was not kept, passing. It was not
+  repeated on the present design.
 * A queue that takes no commits can name at most its 32 tracked packets,
   because the window is refilled only from the tracked list. Once they are
   claimed, each claim on the queue goes beyond the window and holds every
