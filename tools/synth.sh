@@ -1,10 +1,52 @@
 #!/usr/bin/env bash
 set -uo pipefail
 
-if [ "$#" -ne 1 ]; then
-  echo "usage: $0 OUT_DIR (settings from syn/synth.mk through make synth)" >&2
+usage() {
+  echo "usage: $0 OUT_DIR (settings from syn/synth.mk through make)" >&2
+  echo "       $0 --summary OUT_DIR UNIT.. (the units' results under OUT_DIR/UNIT)" >&2
   exit 2
+}
+
+# the results of the units, side by side; a unit without its reports fails
+if [ "${1:-}" = "--summary" ]; then
+  [ "$#" -ge 3 ] || usage
+  out=$2
+  shift 2
+  mkdir -p "$out"
+  summary=$out/summary.rpt
+  missing=""
+  {
+    printf '%-12s %12s %16s %9s %10s %9s %12s %12s %7s %8s %8s\n' unit wns_ps tns_ps failing \
+      cells registers area_um2 macro_um2 macros peak_mb wall_s
+    for unit in "$@"; do
+      dir=$out/$unit
+      if [ ! -s "$dir/results.rpt" ] || [ ! -s "$dir/endpoints.rpt" ] || [ ! -s "$dir/run.json" ]; then
+        missing="$missing $unit"
+        continue
+      fi
+      wns=$(awk '/^worst slack/ { print $3 }' "$dir/results.rpt")
+      tns=$(awk '/^total negative slack/ { print $4 }' "$dir/results.rpt")
+      cells=$(awk '/^cells/ { print $2 }' "$dir/results.rpt")
+      registers=$(awk '/^registers/ { print $2 }' "$dir/results.rpt")
+      area=$(awk '/^area/ { print $2 }' "$dir/results.rpt")
+      failing=$(awk '/^Endpoint/ { s = $4; sub(/,$/, "", s); if (s + 0 < 0) n++ } END { print n + 0 }' \
+        "$dir/endpoints.rpt")
+      macro_area=$(awk '$3 ~ /^fake/ { a += $2; n += $1 } END { printf "%.3f %d", a, n }' "$dir/cells.rpt")
+      peak=$(grep -o '"peak_rss_mb": *[0-9]*' "$dir/run.json" | grep -o '[0-9]*$')
+      wall=$(grep -o '"wall_s": *[0-9.]*' "$dir/run.json" | grep -o '[0-9.]*$')
+      printf '%-12s %12s %16s %9s %10s %9s %12s %12s %7s %8s %8s\n' "$unit" "$wns" "$tns" "$failing" \
+        "$cells" "$registers" "$area" ${macro_area} "$peak" "$wall"
+    done
+  } >"$summary"
+  cat "$summary"
+  if [ -n "$missing" ]; then
+    echo "synth: no results for:$missing"
+    exit 1
+  fi
+  exit 0
 fi
+
+[ "$#" -eq 1 ] || usage
 out=$1
 here=$(dirname "$0")
 
@@ -41,18 +83,26 @@ export SYNTH_PARAMETERS=${SYNTH_PARAMETERS:-}
 export SYNTH_DONT_USE=${SYNTH_DONT_USE:-}
 export TMPDIR=/tmp
 
+# address space of the run, so that a design that outgrows the machine stops here
+# with exit 1 instead of being killed by the kernel along with other work
+if [ -n "${SYNTH_MEMORY_MB:-}" ]; then
+  ulimit -v $((SYNTH_MEMORY_MB * 1024))
+fi
+
 log=$out/synth.log
-echo "synth: $SYNTH_TOP, $(wc -l <"$out/sources.txt") sources, log in $log"
+echo "synth: $SYNTH_TOP ($SYNTH_PARAMETERS), $(wc -l <"$out/sources.txt") sources, log in $log"
 gatesyn --run-record "$out/run.json" "$here/synth.tcl" "$out" >"$log" 2>&1
 rc=$?
 if [ "$rc" -ne 0 ]; then
   grep -E '^(Error|ERROR|FATAL)' "$log" | head -20
-  echo "synth: failed with exit $rc, see $log"
+  grep -o '"peak_rss_mb": *[0-9]*' "$out/run.json" 2>/dev/null
+  echo "synth: $SYNTH_TOP failed with exit $rc, see $log"
   exit 1
 fi
 
 missing=""
-for file in "$SYNTH_TOP.v" wns.rpt tns.rpt paths.rpt cells.rpt area.rpt; do
+for file in "$SYNTH_TOP.v" results.rpt wns.rpt tns.rpt paths.rpt paths_end.rpt endpoints.rpt \
+  cells.rpt area.rpt memories.rpt; do
   [ -s "$out/$file" ] || missing="$missing $file"
 done
 if [ -n "$missing" ]; then
@@ -65,21 +115,44 @@ grep -E 'FLOW-04[0-2]' "$log" | head -3
 echo "worst setup slack: $(tr -s ' \n' ' ' <"$out/wns.rpt")"
 echo "total negative slack: $(tr -s ' \n' ' ' <"$out/tns.rpt")"
 echo "area: $(tr -s ' \n' ' ' <"$out/area.rpt")"
-echo "10 worst paths (start, end, slack):"
-awk '/^Endpoint/ { sub(/,$/, "", $2); printf "  %s  %s  %s\n", $6, $2, $4 }' "$out/paths_end.rpt" | sed 's/,//g'
+grep -E '^(cpu|peak memory)' "$out/results.rpt"
 
-# worst path of each pair of units, over every timed endpoint
+# the ten worst paths with their logic levels (cells after the launching one, buffers included)
 awk '
-  function unit(pin) {
+  function flush() {
+    if (end != "") printf "%s\t%s\t%s\t%d\n", start, end, slack, levels
+  }
+  /^Endpoint/ {
+    flush()
+    end = $2; sub(/,$/, "", end); slack = $4
+    start = ""; levels = 0; first = ""; delete seen
+    next
+  }
+  /^Startpoint/ { start = $2; sub(/,$/, "", start); next }
+  / -> / {
+    for (i = 1; i <= NF; i++) if ($i == "->") pin = $(i - 1)
+    cell = pin; sub(/\/[^\/]*$/, "", cell)
+    if (first == "") { first = cell; next }
+    if (cell != first && !(cell in seen)) { seen[cell] = 1; levels++ }
+  }
+  END { flush() }
+' "$out/paths.rpt" >"$out/levels.rpt"
+echo "10 worst paths (start, end, slack, logic levels):"
+awk -F '\t' '{ printf "  %s  %s  %s  %d\n", $1, $2, $3, $4 }' "$out/levels.rpt"
+
+# worst path of each pair of parts, over every timed endpoint
+awk '
+  function part(pin) {
     sub(/^gen_pushout\./, "", pin)
-    if (pin !~ /\./) return "ports"
+    if (pin !~ /\//) return "ports"
+    if (pin !~ /\./) return "top"
     sub(/\..*/, "", pin)
     return pin
   }
   /^Endpoint/ {
     end = $2; slack = $4; start = $6
     sub(/,$/, "", end); sub(/,$/, "", slack)
-    key = unit(start) " -> " unit(end)
+    key = part(start) " -> " part(end)
     if (!(key in worst)) { worst[key] = slack; order[++count] = key; example[key] = start " " end }
     paths[key]++
   }
@@ -87,5 +160,5 @@ awk '
     for (i = 1; i <= count; i++) printf "%s\t%s\t%d\t%s\n", order[i], worst[order[i]], paths[order[i]], example[order[i]]
   }
 ' "$out/endpoints.rpt" >"$out/units.rpt"
-echo "worst path by unit pair (units, slack, endpoints):"
+echo "worst path by pair of parts (parts, slack, endpoints):"
 awk -F '\t' '{ printf "  %-36s %12s %6d\n", $1, $2, $3 }' "$out/units.rpt"
