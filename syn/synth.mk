@@ -5,6 +5,20 @@ SYNTH_LIST := rtl/sbm_po.f
 SYNTH_PARAMETERS := NUM_CELLS=65536 PUSHOUT=1
 SYNTH_SDC := syn/sbm_top.sdc
 SYNTH_OUT = $(BUILD)/synth
+SYNTH_FLAT_OUT = $(BUILD)/synth_flat
+
+# units of sbm_top by instance name (module sbm_<unit>), each synthesized alone at full size
+SYNTH_UNITS := occupancy admit link_mem free_cells addr_tree dequeue pushout csr stats
+SYNTH_UNIT_PREFIX := sbm_
+SYNTH_PARAMETERS_admit := NUM_CELLS=65536 PUSHOUT=1 READ_LATENCY=4
+SYNTH_PARAMETERS_occupancy := NUM_CELLS=65536 PUSHOUT=1
+SYNTH_PARAMETERS_free_cells := NUM_CELLS=65536
+SYNTH_PARAMETERS_addr_tree := NUM_CELLS=65536
+SYNTH_PARAMETERS_link_mem := NUM_CELLS=65536
+SYNTH_PARAMETERS_dequeue := NUM_CELLS=65536 READ_LATENCY=4
+SYNTH_PARAMETERS_pushout := NUM_CELLS=65536
+SYNTH_PARAMETERS_csr := NUM_CELLS=65536 PUSHOUT=1 READ_LATENCY=4
+SYNTH_PARAMETERS_stats := NUM_CELLS=65536
 
 # slow corner of the platform, standard cells first since the first library sets the units
 SYNTH_PLATFORM ?= $(FLOW_HOME)/platforms/asap7

@@ -115,9 +115,9 @@ installs missing packages and calls the test command.
 | Throughput against the ideal model | 31.8 % short over 50,000 cycles at 1,024 cells (target within 1 %) | `make test` (`target_throughput_short`) |
 | Fragmentation overhead | skewed 0.0 % over 150 bursts at 1,024 cells (target 0.2 %) | `make test` (`target_fragmentation_short`) |
 | Fragmentation overhead, full size | skewed 0.0000 % of 119,540 arrivals over 3,000 bursts at 65,536 cells (target 0.2 %), single-walk design. The uniform and Zipfian runs were stopped before their end | `make targets` (`target_fragmentation_skewed_full`) |
-| Worst setup slack at 400 MHz, full size | -12,181 ps (decision loop), before the banked link memory and the tracked lists | `make synth` |
+| Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -601 ps `link_mem`, -130 ps `free_cells`, -24 ps `csr`. The other four units meet the clock | `make synth` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
-| Cells, registers, area, full size | 1,465,336 cells, 96,266 registers, 618,905 um2 of which 442,503 um2 in 176 RAM macros, before the banked link memory and the tracked lists | `make synth` |
+| Cells, registers, area, full size | 2,126,668 cells, 172,750 registers, 814,723 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 26.6 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 52 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
@@ -133,8 +133,8 @@ the throughput run (target 5) failed on a design fault at cycle 537,916
 revision. The 1,024-cell
 rows of `make targets` were not repeated after the link memory was banked,
 and none of the full-size rows after the four lanes. No layout (`make pnr`)
-has been run, and `make synth` was not repeated: two attempts during the
-same runs were stopped by the machine's memory limit.
+has been run. `make synth` builds the block unit by unit, because the whole
+block in one run did not fit beside other work in the machine's memory.
 
 ## Known issues
 
