@@ -104,6 +104,20 @@ module sbm_link_queues #(
     end
   endfunction
 
+  // A started head's cells can be freed and reused by a new tail of the same
+  // queue before the head advances, so the commit numbers must match. A head
+  // that is never started shares its commit number with every 65,536th packet
+  // behind it, so the cells must match as well.
+  function one_packet;
+    input [CELL_W-1:0] head_cell;
+    input [SEQ_W-1:0] head_seq;
+    input [CELL_W-1:0] tail_cell;
+    input [SEQ_W-1:0] tail_seq;
+    begin
+      one_packet = (head_seq == tail_seq) && (head_cell == tail_cell);
+    end
+  endfunction
+
   function [CELLS_W-1:0] length_cells;
     input [LEN_W-1:0] length;
     begin
@@ -147,12 +161,12 @@ module sbm_link_queues #(
       wire [REC_W-1:0] tail_record = tail_record_reg[q*REC_W+:REC_W];
       wire [CELL_W-1:0] next = head_record[NEXT_LSB+:CELL_W];
 
-      // A started head's cells can be freed and reused by a new tail of the
-      // same queue before the head advances, so the commit numbers must match.
-      // A head that is never started shares its commit number with every
-      // 65,536th packet behind it, so the cells must match as well.
-      wire single = (head_record[SEQ_LSB+:SEQ_W] == tail_record[SEQ_LSB+:SEQ_W]) &&
-          (head_cell_reg[q] == tail_cell_reg[q]);
+      wire single = one_packet(
+          head_cell_reg[q],
+          head_record[SEQ_LSB+:SEQ_W],
+          tail_cell_reg[q],
+          tail_record[SEQ_LSB+:SEQ_W]
+      );
       wire to_tail = !single && (next == tail_cell_reg[q]);
       wire idle = pending_reg[q] && !detach_wait_reg[q];
 
@@ -254,8 +268,12 @@ module sbm_link_queues #(
     splice_length
   };
   wire [REC_W-1:0] old_tail_record = set_next(before_tail_record, splice_first_cell);
-  wire old_tail_single = (before_tail_record[SEQ_LSB+:SEQ_W] == before_head_record[SEQ_LSB+:SEQ_W]) &&
-      (before_tail == before_head);
+  wire old_tail_single = one_packet(
+      before_head,
+      before_head_record[SEQ_LSB+:SEQ_W],
+      before_tail,
+      before_tail_record[SEQ_LSB+:SEQ_W]
+  );
 
   // walkers on the spliced queue
   reg [LANES-1:0] splice_walked;
