@@ -667,6 +667,112 @@ lane's packet under eviction are kept in the lane's 128-run buffer and
 released at its event. The single free port to the free-cell manager takes
 released runs from the lanes in rotating order.
 
+Eviction deadline
+^^^^^^^^^^^^^^^^^
+
+A claim record is pushed in the cycle ``v`` of its verdict. The event of a
+packet follows its ``lm_evict_packet_valid`` by one cycle, and the walk's
+unlink comes no earlier than the event of its last packet, so a claim has
+all its events once the walks of all its classes have raised
+``lm_walk_done``. ``EVICT_WINDOW`` bounds the time from the push to the last
+of these, and the push-out checker holds every record to it, counting the
+age of each FIFO entry and handing it to the lane that takes each class.
+
+The bound treats the walks as if they ran one after another. Until a record
+leaves the FIFO the lanes hold walks of that record and of records ahead of
+it only. If none is on a lane, every lane is free and no class of the head
+record is blocked, so the dispatcher issues in that cycle. Every cycle up to
+the record's last unlink therefore issues such a walk or has one on a lane,
+and the wait is at most the sum, over these walks, of an issue cycle and the
+walk's time on its lane. Claims that all fall on one queue do run their
+walks one after another.
+
+The walks counted are those of the record and the records ahead of it, and
+the four walks that may be on the lanes for records already gone. The
+almost-full rule keeps the FIFO from holding more than its 32 records
+(``a_claim_room``), each of up to eight classes, so
+``N_w = 32 x 8 + 4 = 260``. Each packet of a claim covers at least one cell
+of a deficit of at most 72, and only the last overshoots, by at most 71
+cells. A record therefore evicts at most 72 packets and 143 cells, and so at
+most 143 runs. For the 36 records counted (the four lane walks taken as
+whole records) that gives ``N_p = 2,592`` packets and ``N_r = 5,148`` runs.
+
+A walker's record read needs a cycle in which every record bank holds four
+or fewer writes. Such a cycle comes within seven, because a bank above the
+limit drains and pushes stop, after at most six cycles as in the start
+bound. In those cycles the walkers and the head advances of a bank alternate
+and the walkers of a bank rotate, so the read is granted within
+``R = 2 x 4 x 7 = 56`` cycles, and with the grant and data cycles it takes
+``Rd = R + 2 = 58``.
+
+====================== =============================== ==================================
+Term                   Cycles                          Reason
+====================== =============================== ==================================
+Splice, once           ``L - 3 = 1,872``               A walk waits until the packets
+                                                       committed before its claim are
+                                                       spliced. Their last addresses
+                                                       were handshaked by ``v - 4``,
+                                                       so with the splice bound
+                                                       ``L = 1,875`` the wait ends by
+                                                       ``v + L - 3`` for every walk.
+Each walk              ``2 + (A + 2) + Rd + U = 586``  Issue and the command. One start
+                                                       granted before the queue turned
+                                                       busy, whose head advance takes
+                                                       ``A = 264``. The record of the
+                                                       newest named packet. The
+                                                       successor read or the unlink
+                                                       (``U``, below).
+Each packet            ``Rd + 2 = 60``                 The record of the packet below,
+                                                       its end and the next start.
+Each run               ``16 + 2 = 18``                 The cycle that presents it. The
+                                                       link entry of an interior run
+                                                       waits behind the 15 other
+                                                       clients of its bank, then the
+                                                       grant and data cycles.
+Each run, full buffer  ``4 x M = 40``                  A lane whose 128-run buffer is
+                                                       full holds at least 57 released
+                                                       runs. The free port serves it
+                                                       within four frees and takes one
+                                                       each ``M`` cycles (below).
+Search                 ``64 x Rd x (NUM_CELLS - 1)``   A class with beyond cells and no
+                                                       named packet starts from the tail
+                                                       and reads the record of every
+                                                       packet committed after its claim,
+                                                       at most ``NUM_CELLS - 1``. Step 6
+                                                       allows one such claim per queue
+                                                       until it is reported, so at
+                                                       most 64 searches are ahead.
+====================== =============================== ==================================
+
+The sum is::
+
+  EVICT_WINDOW = (L - 3) + 586 N_w + 60 N_p + (18 + 40) N_r + 64 x 58 x (NUM_CELLS - 1)
+               = 1,872 + 152,360 + 155,520 + 298,584 + 3,712 x (NUM_CELLS - 1)
+               = 608,336 + 3,712 x (NUM_CELLS - 1)
+
+which is 4,405,712 cycles at 1,024 cells, 31,013,328 at 8,192 and
+243,874,256 at 65,536 (``SBM_EVICT_WINDOW``). The search is most of it at
+every size. It would go if the tracker kept, for each queue, the first cell
+of the newest packet that leaves the bottom of its list, and the claim
+carried it, so that a walk with beyond cells only started there.
+
+Two waits in the sum have no bound in this build, and the figures above use
+the values they would have after the change named for each.
+
+* The successor read ``U``. It goes out only in a cycle with no unlink, and
+  the unlinks of walkers whose successor is in the registers always come
+  first, so it can wait as long as other lanes keep unlinking. A turn flag
+  that lets the read and those unlinks alternate, as the walkers and the head
+  advances do in a record bank, bounds it. Up to four reads and unlinks then
+  go first, each within ``R + 6 + 3`` cycles, so ``U = 4 x 65 = 260``.
+* The free port ``M``. A free head in the free-cell manager that names a
+  bank whose pop of another chunk is in its operation stage waits, even in
+  the cycle in which it ranks first, so it can wait as long as that bank is
+  popped. Holding back a pop of a bank for the cycle in which the head that
+  ranks first names another chunk of it bounds the wait by the nine-source
+  rotation, so ``M = 10``. The free-cell checker holds every run to 64
+  cycles for this wait, which is a checked limit and not a derived one.
+
 Dequeue unit
 ~~~~~~~~~~~~
 

@@ -35,15 +35,20 @@ A packet of ``length`` bytes occupies ``n = (length + 127) / 128`` cells
 Parameters
 ----------
 
-================ ========= =====================================================
-Parameter        Default   Meaning
-================ ========= =====================================================
-``PUSHOUT``      1         1 builds SBM-PO (push-out LQD), 0 builds SBM-DT
-                           (drop-tail Dynamic Threshold). The ports are the same.
-``NUM_CELLS``    65536     Buffer cells, a power of two from 256 to 65,536.
-``READ_LATENCY`` 4         Cycles the packet buffer needs to read a cell after
-                           its dequeue handshake (1 to 15).
-================ ========= =====================================================
+================ =========== =====================================================
+Parameter        Default     Meaning
+================ =========== =====================================================
+``PUSHOUT``      1           1 builds SBM-PO (push-out LQD), 0 builds SBM-DT
+                             (drop-tail Dynamic Threshold). The ports are the same.
+``NUM_CELLS``    65536       Buffer cells, a power of two from 256 to 65,536.
+``READ_LATENCY`` 4           Cycles the packet buffer needs to read a cell after
+                             its dequeue handshake (1 to 15).
+``EVICT_WINDOW`` 243874256   Longest time in cycles from a push-out verdict to
+                             the last eviction event of its claim, derived from
+                             the design and not settable. It is
+                             ``608336 + 3712 * (NUM_CELLS - 1)``, 4,405,712 at
+                             1,024 cells (see Evictions).
+================ =========== =====================================================
 
 Ports
 -----
@@ -344,9 +349,21 @@ Every evicted packet produces exactly one event on one of the four
 ``m_evict`` lanes, carrying the queue, the packet's first cell (its first
 address on ``m_wr``) and its cell count. The event comes in a cycle after the
 verdict of its claim. Events have no backpressure, a lane carries at most one
-event per cycle, and the order of events is free. No deadline is stated for an
-eviction, but every eviction that a claim implies must appear. The cells of
-an evicted packet are free from the cycle after its event.
+event per cycle, and the order of events is free. The cells of an evicted
+packet are free from the cycle after its event.
+
+Every eviction that a claim implies must appear within ``EVICT_WINDOW``
+cycles of its verdict. For a push-out verdict in cycle ``v``, the events of
+all the packets that its claim evicts, in every class it takes from, come in
+cycles ``v + 1`` to ``v + EVICT_WINDOW``, where ``EVICT_WINDOW = 608336 +
+3712 * (NUM_CELLS - 1)``. That is 4,405,712 cycles at 1,024 cells, 31,013,328
+at 8,192 and 243,874,256 at 65,536. The bound is a worst case over all
+traffic, derived in the design description. Most of it is the walk of a claim
+that takes only beyond-window cells from a queue, which reads the record of
+every packet committed to the queue after the claim. Two of the waits it
+counts, a walk's successor read and the free port of the push-out engine, are
+bounded only with the changes named there, so in this build the rule is a
+limit that every simulation run is checked against.
 
 Named packets were fully accounted for at the decision, so their events
 change nothing in the state. A packet evicted for the beyond part covers

@@ -103,6 +103,10 @@
 `define SBM_START_SPLICE_BOUND 1875
 `define SBM_START_LINK_BOUND   1877
 
+// eviction deadline in cycles, from a push-out verdict to the unlink of the
+// last walk of its claim, which follows the event of the claim's last packet
+`define SBM_EVICT_WINDOW(cells) (608336 + 3712 * ((cells) - 1))
+
 // per-queue windows and commit sequence
 `define SBM_WINDOW_PACKETS  16
 `define SBM_WINDOW_COUNT_W  5

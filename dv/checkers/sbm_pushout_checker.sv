@@ -8,6 +8,9 @@ module sbm_pushout_checker #(
     input logic [`SBM_PIPES-1:0] adm_claim_valid,
     input logic [5:0] count_reg,
     input logic [2:0] push_count,
+    input logic [4:0] head_reg,
+    input logic [4:0] tail_reg,
+    input logic entry_pop,
     input logic po_claim_afull,
     input logic [`SBM_QUEUES-1:0] po_queue_busy,
     input logic [`SBM_PIPES-1:0] po_walk_valid,
@@ -206,6 +209,86 @@ module sbm_pushout_checker #(
   for (genvar lane = 0; lane < LANES; lane++) begin : g_turn
     a_free_turns :
     assert property (passed_over[lane] < LANES);
+  end
+
+  // Eviction deadline. Each record slot counts the cycles since its push, and
+  // a lane takes the count of the head record when a class is issued to it,
+  // so every walk of a record ends within the window of the record's push.
+  localparam int CLAIM_DEPTH = 32;
+  localparam int unsigned EVICT_WINDOW = `SBM_EVICT_WINDOW(NUM_CELLS);
+
+  logic [CLAIM_DEPTH-1:0] slot_live;
+  int unsigned slot_age[CLAIM_DEPTH];
+  logic [LANES-1:0] lane_live;
+  int unsigned lane_age[LANES];
+  logic [LANES-1:0] issue_lane;
+  logic [4:0] push_at[`SBM_PIPES];
+
+  always_comb begin
+    logic [4:0] offset;
+    issue_lane = po_walk_valid & ~command_reg;
+    offset = '0;
+    for (int pipe = 0; pipe < `SBM_PIPES; pipe++) begin
+      push_at[pipe] = tail_reg + offset;
+      offset = offset + 5'(adm_claim_valid[pipe]);
+    end
+  end
+
+  // ages saturate rather than wrap
+  function automatic int unsigned older(int unsigned age);
+    return (age == '1) ? age : age + 1;
+  endfunction
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_live <= '0;
+      lane_live <= '0;
+    end else begin
+      for (int slot = 0; slot < CLAIM_DEPTH; slot++) begin
+        if (slot_live[slot]) slot_age[slot] <= older(slot_age[slot]);
+      end
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (issue_lane[lane]) begin
+          lane_live[lane] <= 1'b1;
+          lane_age[lane]  <= older(slot_age[head_reg]);
+        end else if (lm_walk_done[lane]) begin
+          lane_live[lane] <= 1'b0;
+        end else if (lane_live[lane]) begin
+          lane_age[lane] <= older(lane_age[lane]);
+        end
+      end
+      if (entry_pop) slot_live[head_reg] <= 1'b0;
+      for (int pipe = 0; pipe < `SBM_PIPES; pipe++) begin
+        if (adm_claim_valid[pipe]) begin
+          slot_live[push_at[pipe]] <= 1'b1;
+          slot_age[push_at[pipe]]  <= 1;
+        end
+      end
+    end
+  end
+
+  // ages rise by one a cycle, so a late record or walk is reported once
+  for (genvar slot = 0; slot < CLAIM_DEPTH; slot++) begin : g_slot_window
+    a_evict_window_issue :
+    assert property (!(slot_live[slot] && slot_age[slot] == EVICT_WINDOW + 1))
+    else
+      $error(
+          "claim record in slot %0d has classes to issue after EVICT_WINDOW (%0d cycles)",
+          slot,
+          EVICT_WINDOW
+      );
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane_window
+    a_evict_window_walk :
+    assert property (!(lane_live[lane] && lane_age[lane] == EVICT_WINDOW + 1))
+    else
+      $error(
+          "walk on lane %0d of queue %0d not done within EVICT_WINDOW (%0d cycles) of its claim's push",
+          lane,
+          walk_queue_reg[lane*QW+:QW],
+          EVICT_WINDOW
+      );
   end
 
 endmodule
