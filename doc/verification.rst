@@ -39,6 +39,10 @@ run and drives it as the neighbours of the block would.
   non-zero on an error, and the run fails with the model's one-line reason.
 * A cycle watchdog fails a run that makes no progress for ``NUM_CELLS / 2 +
   4000`` cycles and prints the state.
+* With ``+EVICT_TRACE`` the testbench prints every cycle that has push-out
+  verdicts or eviction events, with the victim queue of each verdict, the
+  lane, queue, first cell and cell count of each event, and
+  ``s_desc_ready``.
 * Every test ends by draining the block. The testbench then checks that every
   cell is free in the scoreboard and in ``FREE_CELLS``, that the model has
   seen every expected eviction, and that ``NUM_CELLS`` cells are admitted
@@ -60,6 +64,12 @@ every event that a decision cycle needs is known. It checks the following.
 * Each eviction against the set of packets that the claims of its queue
   must evict, each exactly once and never in the cycle of its claim's
   verdict. At the end of the test no expected eviction may be missing.
+* The eviction deadline. Every packet that a claim names or takes beyond a
+  window must have its event no later than ``EVICT_WINDOW`` cycles after the
+  claim's verdict. The oldest claimed packet still without its event is
+  checked in every cycle, before the events of that cycle are matched, and
+  again at the end of the test. The testbench passes the specification's
+  value for the run's ``NUM_CELLS`` unless the run gives ``+EVICT_WINDOW=N``.
 * The count and last flag of each packet's addresses, with none before the
   verdict cycle and none for a dropped packet.
 * Its own invariants. ``F`` plus the queued and read cells equals
@@ -187,7 +197,8 @@ Test                         What it covers
                              response. Both kinds of meeting must occur.
 ``lanes_random``,            Full-load random traffic on hot classes of all ports, 4 x 6,000
 ``lanes_random_seed2``       cycles. It reports events per cycle and the time from a push-out
-                             verdict to the last event its claim implies, and fails on any
+                             verdict to the last event its claim implies, against
+                             ``EVICT_WINDOW``, and fails on any
                              unexplained event or claimed cell left unevicted, or when no
                              cycle has push-outs on four victim queues. Seed 2 failed the
                              record write check before splices skipped an evicted tail.
@@ -440,9 +451,9 @@ coverage`` have no result recorded here.
 ============================== =========== ==================================================
 Run                            Result      Note
 ============================== =========== ==================================================
-``model-test``                 Fails       173 of 174 checks pass. The self-test expects a
-                                           request without a response within the start
-                                           window to be rejected, and it is not.
+``model-test``                 Passes      267 checks. An event in the last cycle of an
+                                           eviction window is accepted, and an event a
+                                           cycle later or none at all is rejected.
 ``unit_decision``              Passes      Without ``+CLAIM_HOLD``. 50,787 decisions,
                                            3,039 push-outs, 40 beyond a window, 103
                                            refilled packets named.
@@ -467,7 +478,11 @@ Run                            Result      Note
                                            hot queue.
 ``hot_queue_64``               Fails       0.102 evicted packets per cycle.
 ``line_rate_64``               Fails       Every pipe ready in 16.98 % of 20,000 cycles.
-``four_queue_claims``          Fails       At most two eviction events in one cycle.
+``four_queue_claims``          Fails       At most two eviction events in one cycle. The
+                                           four lanes walk queues 0, 8, 16 and 24 at once,
+                                           but lane k's events come k cycles after lane
+                                           0's (cycles 366 to 369, then every 11 cycles,
+                                           with 8-cell packets).
 ``head_reuse``                 Passes      33 of 48 arrivals took a cell of the head, 15
                                            of them committed while the head was read.
 ``head_reuse_latency1``        Passes      Seed 2. 41 of 48 arrivals took a cell of the
@@ -476,11 +491,23 @@ Run                            Result      Note
 ``start_claim_consecutive``    Passes      Each order of start and claim 30 times.
 ``reset_lanes``                Fails       No cycle with events of all four victim queues
                                            before the reset, in each of three rounds.
+                                           Claims on the four queues are in flight at
+                                           once, but their events are one cycle apart
+                                           (lane k in cycle 366 + k and every 11 cycles
+                                           after, in round 0), so a cycle carries events
+                                           of one queue.
 ``walk_meets_dequeue``         Passes
 ``lanes_random``               Passes      24,000 cycles: one event in 2,052 cycles, two in
                                            344, three in 32, four in none. Eviction time
                                            from a verdict to the last event of its claim
-                                           at most 512 cycles, mean 69.2.
+                                           at most 512 cycles, mean 69.2. It also passes
+                                           with ``+EVICT_WINDOW=512`` and fails with 511,
+                                           on the claim of queue 55 with its verdict in
+                                           cycle 13,047.
+``random``, window of 2        Fails       As it must, with ``+EVICT_WINDOW=2``. The model
+                                           stops in cycle 113, as packet 12 of queue 10,
+                                           claimed with the verdict of cycle 110, has no
+                                           event by cycle 112.
 ``old_head_wrap``              Passes      65,568 commits to queue 0 behind its head.
                                            Before the one-packet test compared first
                                            cells it failed at cycle 211,178.
@@ -489,8 +516,11 @@ Run                            Result      Note
 Known weaknesses
 ----------------
 
-* Evictions have no deadline in this build (``EVICT_WINDOW`` is not yet
-  stated), so a missing eviction is found only at the end of a test.
+* ``EVICT_WINDOW`` is a worst case over all traffic, 4,405,712 cycles at
+  1,024 cells, and no run is that long. The longest time measured from a
+  verdict to its claim's last event is 512 cycles (``lanes_random``), so a
+  slow eviction fails a run only with a smaller ``+EVICT_WINDOW``, and a
+  missing one is still found at the end of a test.
 * The start window is 2,048 cycles, the value of the present
   implementation, so a start that waits long on a slow eviction walk fails
   a run only after that many cycles.
@@ -499,7 +529,11 @@ Known weaknesses
   exercised there. ``tb_decision`` and the model cover it.
 * The dispatcher starts one walk a cycle, so four eviction events in one
   cycle (DR-7) are reached only in the link memory's unit testbench, and
-  ``four_queue_claims`` fails on it.
+  ``four_queue_claims`` fails on it. Walks of equal length keep that offset
+  of one cycle. In ``four_queue_claims`` and ``reset_lanes``, whose claims
+  are all alike, the four lanes' events come in consecutive cycles, while
+  ``lanes_random``, whose walks differ in length, reaches three in one
+  cycle.
 * A search walk of a claim with beyond cells only passes over the packets
   committed after the claim by comparing 16-bit commit numbers. A packet
   more than 32,768 commits older than the claim would be passed over too. No

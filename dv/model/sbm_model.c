@@ -97,6 +97,13 @@ struct bucket {
   int capacity;
 };
 
+/* a packet that a claim names or covers, in verdict order */
+struct claimed {
+  int index;
+  int id;
+  int verdict;
+};
+
 struct held_eviction {
   int cycle;
   int lane;
@@ -165,6 +172,11 @@ struct model {
   struct held_eviction *evictions;
   int eviction_count;
   int eviction_capacity;
+  int evict_window;
+  struct claimed *claimed;
+  int claimed_head;
+  int claimed_count;
+  int claimed_capacity;
   struct port_state ports[PORTS];
 
   struct setting *settings;
@@ -533,6 +545,45 @@ static void event_add(int cycle, int kind, int pipe, int packet, int value) {
   event->value = value;
 }
 
+/* eviction deadline */
+
+static void claimed_add(int index) {
+  struct claimed *entry;
+  if (model->claimed_head > 0 && model->claimed_head + model->claimed_count >= model->claimed_capacity) {
+    memmove(model->claimed, model->claimed + model->claimed_head, sizeof *model->claimed * (size_t)model->claimed_count);
+    model->claimed_head = 0;
+  }
+  model->claimed = (struct claimed *)grow(model->claimed, &model->claimed_capacity,
+                                          model->claimed_head + model->claimed_count + 1, sizeof *model->claimed);
+  entry = &model->claimed[model->claimed_head + model->claimed_count++];
+  entry->index = index;
+  entry->id = model->packets[index].id;
+  entry->verdict = model->packets[index].claim_verdict;
+}
+
+/*
+  Entries are in verdict order, so only the oldest one still without its
+  event can be late. The check runs before the events of the cycle are
+  matched, so an event in cycle verdict + window is the last in time. A late
+  packet is reported once and leaves the list.
+*/
+static void deadline_check(int cycle) {
+  while (model->claimed_count > 0) {
+    const struct claimed *entry = &model->claimed[model->claimed_head];
+    const struct packet *packet = &model->packets[entry->index];
+    if (packet->id == entry->id && (packet->state == NAMED || packet->state == BEYOND)) {
+      if (model->evict_window <= 0 || cycle <= entry->verdict + model->evict_window) return;
+      fail(cycle,
+           "packet %d of queue %d (cell %d, %d cells), claimed with the verdict of cycle %d, has no eviction "
+           "event by cycle %d (EVICT_WINDOW %d)",
+           packet->id, packet->queue, packet->first_cell, packet->cells, entry->verdict,
+           entry->verdict + model->evict_window, model->evict_window);
+    }
+    model->claimed_head++;
+    model->claimed_count--;
+  }
+}
+
 /* state history, for U and own and for register reads */
 
 static struct snapshot *snapshot_at(int cycle) {
@@ -702,6 +753,7 @@ static void beyond_mark(int cycle, int queue, int cells) {
     packet->state = BEYOND;
     packet->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
     packet->covered = min_int(packet->cells, remaining);
+    claimed_add(index);
     remaining -= packet->covered;
     if (remaining == 0) below = packet->cells - packet->covered;
   }
@@ -806,13 +858,15 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
 
       /* popped entries leave the tracked list, no refill within the cycle */
       for (k = 0; k < taken->named; k++) {
-        struct packet *named = &model->packets[track[--model->track_count[queue]]];
+        int popped = track[--model->track_count[queue]];
+        struct packet *named = &model->packets[popped];
         named->state = NAMED;
         named->in_window = 0;
         named->in_track = 0;
         named->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
         named->covered = named->cells;
         if (named->refilled) model->counts[SBM_COUNT_REFILLED_CLAIMS]++;
+        claimed_add(popped);
       }
 
       /* entries below the window lie in or under the new region */
@@ -1081,6 +1135,8 @@ void sbm_model_reset(void) {
   }
   for (k = 0; k < BUCKETS; k++) model->buckets[k].count = 0;
   model->eviction_count = 0;
+  model->claimed_head = 0;
+  model->claimed_count = 0;
   memset(model->ports, 0, sizeof model->ports);
   model->setting_count = 0;
   for (k = 0; k < HISTORY; k++) model->history[k].cycle = NONE - 1000;
@@ -1098,6 +1154,7 @@ void sbm_model_init(int num_cells, int read_latency, int pushout) {
   model->num_cells = num_cells;
   model->read_latency = read_latency;
   model->pushout = pushout ? 1 : 0;
+  model->evict_window = 0;
   model->errors_since_tick = 0;
   model->error[0] = 0;
   sbm_model_reset();
@@ -1110,6 +1167,10 @@ static void setting_add(int cycle, int cls, int value) {
   model->settings[model->setting_count].cls = cls;
   model->settings[model->setting_count].value = value;
   model->setting_count++;
+}
+
+void sbm_model_set_evict_window(int cycles) {
+  if (model) model->evict_window = cycles;
 }
 
 void sbm_model_set_resv(int cycle, int cls, int cells) {
@@ -1301,6 +1362,7 @@ int sbm_model_tick(int cycle) {
   if (!model) return 1;
   if (model->last < target - BUCKETS / 2) model->last = target - 1;
   while (model->last < target) cycle_process(model->last + 1);
+  deadline_check(cycle);
   evictions_match(cycle);
 
   for (p = 0; p < PORTS; p++) {
@@ -1325,6 +1387,7 @@ int sbm_model_finish(int cycle) {
   int length = 0;
   int k;
   if (!model) return 1;
+  deadline_check(cycle);
   evictions_match(cycle);
   text[0] = 0;
   for (k = 0; k < model->packet_capacity; k++) {

@@ -16,6 +16,10 @@ extern "C" {
 void sbm_model_init(int num_cells, int read_latency, int pushout);
 void sbm_model_reset(void);
 
+/* cycles from a claim's verdict by which every packet it implies must have
+   its eviction event, 0 for no deadline; kept through reset */
+void sbm_model_set_evict_window(int cycles);
+
 /* register writes, with the cycle of the accepted access */
 void sbm_model_set_resv(int cycle, int cls, int cells);
 void sbm_model_set_alpha(int cycle, int cls, int exponent);

@@ -637,6 +637,45 @@ static void test_eviction_checks(void) {
   }
 }
 
+/* every claimed packet has its event by the verdict plus the eviction window */
+static void test_eviction_deadline(void) {
+  static const int ports[4] = {1, 1, 2, 2};
+  static const int classes[4] = {0, 0, 0, 0};
+  static const int cells[4] = {72, 72, 72, 40};
+  static const char *names[4] = {"deadline: event in verdict + window accepted",
+                                 "deadline: event in verdict + window + 1 rejected",
+                                 "deadline: no event by verdict + window + 1 rejected",
+                                 "deadline: none without a window"};
+  int window = 30;
+  int ids[4];
+  int a;
+  int v;
+  int k;
+  for (k = 0; k < 4; k++) {
+    begin(256, 1);
+    if (k < 3) sbm_model_set_evict_window(window);
+    load(4, ports, classes, cells, ids);
+    tick_to(now + 1);
+    a = descriptor(0, 3, 0, 10);
+    tick_to(now + 4);
+    v = now;
+    verdict(0, a, ADMIT_PUSHOUT, 1, 0);
+    if (k == 0 || k == 3) {
+      tick_to(v + window);
+      if (k == 3) tick_to(v + 4 * window);
+      evict(0, ids[1]);
+      expect_value(finish(), 0, names[k]);
+    } else if (k == 1) {
+      tick_to(v + window + 1);
+      evict(0, ids[1]);
+      expect(finish() != 0, names[k]);
+    } else {
+      tick_to(v + window + 2);
+      expect(errors != 0, names[k]);
+    }
+  }
+}
+
 /* a response is the head at g = first beat - 2, within the start window */
 static void test_start_checks(void) {
   int id;
@@ -1606,6 +1645,7 @@ int main(void) {
   test_commit_timing(1);
   test_free_and_resv();
   test_eviction_checks();
+  test_eviction_deadline();
   test_start_checks();
   test_dt();
   test_reset();

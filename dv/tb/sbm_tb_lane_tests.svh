@@ -1131,9 +1131,9 @@ task automatic test_lanes_random();
   $display("RATIO lanes_random_events_per_cycle %0.4f, at most %0d in one cycle on %0d queues",
            ratio(lr_histogram[1] + 2 * lr_histogram[2] + 3 * lr_histogram[3] + 4 * lr_histogram[4],
                  lr_cycles), lane_events_max, lane_distinct_max);
-  $display("RATIO lanes_random_eviction_time %0d cycles at most from a push-out verdict to the last event its claim implies (queue %0d, verdict in %0d), mean %0.1f, over 64/256/1024/4096 cycles %0d/%0d/%0d/%0d, no limit stated",
+  $display("RATIO lanes_random_eviction_time %0d cycles at most from a push-out verdict to the last event its claim implies (queue %0d, verdict in %0d), mean %0.1f, over 64/256/1024/4096 cycles %0d/%0d/%0d/%0d, limit %0d",
            lr_latency_max, lr_latency_queue, lr_latency_verdict, mean, lr_latency_over[0],
-           lr_latency_over[1], lr_latency_over[2], lr_latency_over[3]);
+           lr_latency_over[1], lr_latency_over[2], lr_latency_over[3], evict_window);
   check(pushout_verdicts > pushouts_before && lr_claims > 0,
         "lanes random: no push-out, the measurement is void");
   check(verdicts_four > 0, "lanes random: no cycle with push-outs on four victim queues");

@@ -15,6 +15,7 @@ module tb #(
   localparam int VERDICT_LATENCY = 4;
   localparam int VERDICT_WINDOW = 8;
   localparam int START_WINDOW = 2048;
+  localparam int EVICT_WINDOW = 608336 + 3712 * (NUM_CELLS - 1);
   localparam int REPORT_DELAY = 2;
   localparam int CONFIG_DELAY = 2;
   localparam int RESV_LAG = 4;
@@ -82,6 +83,7 @@ module tb #(
     input int pushout
   );
   import "DPI-C" function void sbm_model_reset();
+  import "DPI-C" function void sbm_model_set_evict_window(input int cycles);
   import "DPI-C" function void sbm_model_set_resv(
     input int cycle,
     input int cls,
@@ -372,6 +374,8 @@ module tb #(
   int last_progress = 0;
   int watchdog_limit;
   int cycle_limit;
+  int evict_window;
+  bit evict_trace;
   sbm_packet packets[int];
   sbm_packet wait_verdict[NUM_PIPES][$];
   sbm_packet wait_address[NUM_PIPES][$];
@@ -869,6 +873,20 @@ module tb #(
     $display("scoreboard free cells %0d", free_cell_count());
   endfunction
 
+  // push-out verdicts, eviction events and descriptor ready, per cycle with +EVICT_TRACE
+  function automatic void trace_pushouts();
+    string line = "";
+    for (int p = 0; p < NUM_PIPES; p++)
+      if (m_verdict_valid[p] && m_verdict_code[p*3+:3] == ADMIT_PUSHOUT)
+        line = {line, $sformatf(" claim%0d q%0d", p, m_verdict_victim_port[p*3+:3] * 8 +
+                                                     m_verdict_victim_class[p*3+:3])};
+    for (int k = 0; k < NUM_PIPES; k++)
+      if (m_evict_valid[k])
+        line = {line, $sformatf(" lane%0d q%0d cell %0d of %0d", k, m_evict_queue[k*6+:6],
+                                m_evict_cell[k*CELL_W+:CELL_W], m_evict_cells[k*7+:7])};
+    if (line != "") $display("[%0d] trace ready %b%s", cycle, s_desc_ready, line);
+  endfunction
+
   // next values of the driven inputs
   task automatic drive_inputs();
     for (int p = 0; p < NUM_PIPES; p++) begin
@@ -941,6 +959,7 @@ module tb #(
       sample_descriptors();
       sample_requests();
       sample_apb();
+      if (evict_trace) trace_pushouts();
     end
     model_tick();
     if (rst_n) check_register_reads();
@@ -1326,6 +1345,12 @@ module tb #(
     if (!$value$plusargs("CYCLE_LIMIT=%d", cycle_limit)) cycle_limit = 400000 + 8 * NUM_CELLS;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     sbm_model_init(NUM_CELLS, READ_LATENCY, PUSHOUT);
+    if (!$value$plusargs("EVICT_WINDOW=%d", evict_window)) evict_window = EVICT_WINDOW;
+    check(evict_window > 0, $sformatf("eviction window of %0d cycles, it must be positive",
+                                      evict_window));
+    sbm_model_set_evict_window(evict_window);
+    evict_trace = $test$plusargs("EVICT_TRACE");
+    $display("evictions due within %0d cycles of their claim's verdict", evict_window);
     check_register_header();
     apply_reset(8);
     wait_initialization();
@@ -1349,7 +1374,7 @@ module tb #(
               dut.link_mem.u_queues.unlink_queue;
           if (cell_state[address] != CELL_FREE && packets[cell_owner[address]].queue != writer)
             check(0, $sformatf(
-                  "record write %0d of queue %0d to cell %0d, which starts packet %0d of queue %0d",
+                  "record write %0d of queue %0d to cell %0d, which belongs to packet %0d of queue %0d",
                   slot, writer, address, cell_owner[address], packets[cell_owner[address]].queue));
         end
       end
