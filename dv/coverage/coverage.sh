@@ -15,10 +15,10 @@ TB_LIST=dv/tb/tb.f
 TEST_LIST=dv/tests/list.tsv
 KNOWN_ISSUES=dv/tests/known_issues.tsv
 EXCLUSIONS=$HERE/exclusions.tsv
-# the testbench's initial block becomes one very large function, which the C++
-# compiler takes many minutes to optimize, so the model is compiled unoptimized
+# IMPURE is the note on every out-of-line task that reads the testbench's signals
 VERILATOR_FLAGS=(--binary --timing --assert --coverage-line --coverage-user
-  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -CFLAGS -O0)
+  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE
+  --output-groups 0 -MAKEFLAGS "OPT_FAST=-O1 OPT_SLOW=-O0 OPT_GLOBAL=-O1")
 
 # assertion failures are counted from the log, not stopped on, so that
 # every run reaches its end and writes its coverage
@@ -84,7 +84,7 @@ collect() {
 
 # the model is C, so it is compiled by the C compiler and linked as an object
 build_one() {
-  local build list top params dir source object
+  local build list top params dir source object files
   IFS=$'\t' read -r build list top params < <(sed -n "${1}p" "$OUT/builds.tsv")
   dir=$OUT/builds/$build
   rm -rf "$dir"
@@ -94,9 +94,18 @@ build_one() {
     echo "failed" >"$dir/status"
     return
   fi
+  # testbench tasks are compiled out of line, from a copy of the testbench
+  # sources with a metacomment after each task header: inlined, they turn the
+  # initial block into one function that the C++ compiler takes tens of minutes on
+  mkdir -p "$dir/src/dv"
+  cp -r dv/tb dv/unit "$dir/src/dv/"
+  find "$dir/src/dv" -name '*.sv' -o -name '*.svh' |
+    xargs sed -z -i -E 's#(task automatic [A-Za-z0-9_]+ *\([^;]*\);)#\1 /*verilator no_inline_task*/#g'
+
   # an include option split from its folder is joined again
   grep -v -E '\.(c|cc|cpp|so)$' "$dir/flat.f" |
-    awk '$0 == "-I" { getline folder; print "-I" folder; next } { print }' >"$dir/files.f"
+    awk '$0 == "-I" { getline folder; print "-I" folder; next } { print }' >"$dir/inline.f"
+  sed -E "s#^(-I|\+incdir\+)?dv/(tb|unit)(/|$)#\1$dir/src/dv/\2\3#" "$dir/inline.f" >"$dir/files.f"
   while read -r source; do
     object=$dir/$(basename "${source%.*}").o
     # shellcheck disable=SC2086
@@ -106,14 +115,21 @@ build_one() {
     fi
     objects+=("$(absolute "$object")")
   done < <(grep -E '\.c$' "$dir/flat.f")
-  # shellcheck disable=SC2086
-  if verilator "${VERILATOR_FLAGS[@]}" -j "$BUILD_JOBS" --top-module "$top" $params \
-    -Mdir "$dir/obj" -o "$(absolute "$dir/sim")" -f "$dir/files.f" "${objects[@]}" \
-    >>"$dir/build.log" 2>&1; then
-    echo "built" >"$dir/status"
-  else
-    echo "failed" >"$dir/status"
-  fi
+
+  # a testbench whose tasks write the design's registers directly (tb_csr)
+  # is refused out of line, and is built from its own sources instead
+  echo "failed" >"$dir/status"
+  for files in "$dir/files.f" "$dir/inline.f"; do
+    rm -rf "$dir/obj"
+    echo "build from $files" >>"$dir/build.log"
+    # shellcheck disable=SC2086
+    if verilator "${VERILATOR_FLAGS[@]}" -j "$BUILD_JOBS" --top-module "$top" $params \
+      -Mdir "$dir/obj" -o "$(absolute "$dir/sim")" -f "$files" "${objects[@]}" \
+      >>"$dir/build.log" 2>&1; then
+      echo "built" >"$dir/status"
+      break
+    fi
+  done
   printf '  %-8s %s\n' "$(cat "$dir/status")" "$build"
 }
 
