@@ -140,13 +140,13 @@ block in one run did not fit beside other work in the machine's memory.
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz missed by 12.2 ns | The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
-| Ingress ready and throughput targets missed | The push-out engine has four lanes, but a lane evicts one packet at a time, runs never span packets, and the dispatcher starts one walk a cycle. A hot queue is served by one lane at about a tenth of the rate it needs (R-3), and four events in one cycle are not reached at the top level (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `four_queue_claims` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
+| Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy`, `link_mem`, `free_cells` and `csr` by 745, 601, 130 and 24 ps (doc/synthesis.rst). The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
+| Ingress ready and throughput targets missed | The push-out engine has four lanes, but a lane evicts one packet at a time, runs never span packets, and the dispatcher starts one walk a cycle. A hot queue is served by one lane at about a tenth of the rate it needs (R-3), and four events in one cycle are not reached at the top level (DR-7): the lanes start a cycle apart, and walks of equal length keep that offset, so their events never fall in one cycle. The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `four_queue_claims` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
 | Full-size throughput run | `target_throughput_full` (`make targets`) failed at cycle 537,916 on the single-walk design. A splice after a queue's tail that a walk had already evicted wrote the dead packet's record into its first cell, which by then started a packet of another queue. The splice now skips that write, and the testbench checks that every record write goes to a cell of the writing queue (before the fix, `lanes_random` with seeds 2 and 3 failed that check at cycles 12,109 and 12,107, and `lanes_random_seed2` is in the list for it). With the fix on the single-walk design (in a working tree that also held the search change of the next row, which was not kept) the full run passed, 1.15 % above the ideal model (target within 1 % short). It has not been repeated on the four-lane design. A second fault found on the way, a head left in place while 65,536 newer packets commit behind it, is fixed and covered by `old_head_wrap`. |
 | Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. No test reaches this. A change that counts the packets spliced after the claim instead failed the link memory's unit testbench with four lanes and was not kept. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
-| No eviction deadline | The specification gives none (`EVICT_WINDOW` is not yet stated), and the testbench checks only that every expected eviction appears by the end of a test. |
+| Loose eviction deadline | `EVICT_WINDOW` is 608,336 + 3,712 × (`NUM_CELLS` − 1) cycles (4,405,712 at 1,024 cells), derived in doc/design.rst, while the longest time seen from a verdict to its claim's last event is 512 cycles (`lanes_random`). Most of it is the beyond-only search from the tail. Two waits in it have no bound in the present RTL and are counted at the values that two named changes would give: a walk's successor read, which waits while other lanes unlink, and the push-out free port, which waits while the free-cell manager pops the same bank. The model checks the deadline at the ports and two checker assertions check it per claim record and lane, but at the stated value neither can fire within a test's length. |
 | Beyond-window walk from the tail | A claim with only beyond-window cells walks down from the queue's tail past packets committed after it, one packet record a cycle. |
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
