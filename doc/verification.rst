@@ -245,8 +245,9 @@ Target                          Measurement
 Ingress ready (target 1)        129-byte packets on all four pipes at full load, classes 1 to 7 over
                                 a class-0 backlog that is refilled in rounds, so that the buffer
                                 stays full and arrivals push out. Ready of pipe 0 is counted after
-                                the free count reaches zero, over 500,000 cycles at 1,024 cells and
-                                200,000 cycles at 65,536 cells.
+                                the free count reaches zero and a push-out is seen, summed over
+                                rounds to 500,000 cycles at 1,024 cells and 1,000,000 at 65,536
+                                cells (``target_ingress_full``).
 Fragmentation (target 2)        Bursts of 100 to 400 cycles at full load on all pipes to one port,
                                 gaps of 30 to 150 cycles, dequeue requests at 70 %. The burst port
                                 is uniform, skewed (half to port 0) or Zipfian (weight 1/k). An
@@ -540,11 +541,16 @@ Known weaknesses
   test reaches this, and a fix that counts the packets spliced after the
   claim failed the link memory's unit testbench with four lanes and was not
   kept.
-* ``target_throughput_full`` (``make targets``, 65,536 cells) was run on the
-  single-walk design only, first failing at cycle 537,916 on a record
-  written into a reused cell by a splice after an evicted tail, then, with
-  the fix and a search change that was not kept, passing. It was not
-  repeated on the present design.
+* The throughput check is one-sided: it fails a shortfall of more than 1 %
+  but passes any surplus. ``target_throughput_full`` delivered 1.25 % more
+  cells than the ideal model, which is therefore not an upper bound on that
+  trace. The dequeue requests favour queues that are non-empty in the
+  block, and the trace holds only the descriptors the block accepted.
+* ``target_fragmentation_uniform_full`` never fills the 65,536-cell buffer,
+  so its figure is void and the run fails its validity check. Its TARGET
+  line still prints the figure as met.
+* The ingress figure at full size is summed over nine rounds. The cycles
+  that refill and drain the buffer between rounds are not counted.
 * A queue that takes no commits can name at most its 32 tracked packets,
   because the window is refilled only from the tracked list. Once they are
   claimed, each claim on the queue goes beyond the window and holds every

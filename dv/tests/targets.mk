@@ -4,7 +4,7 @@ TARGET_LIST := dv/tests/targets.tsv
 TARGET_BUILD = $(BUILD)/targets
 TARGET_TABLE = $(TARGET_BUILD)/test/runs_targets.tsv
 
-# seconds a run, for the full-size rows of about 1,250,000 cycles
+# seconds a run, for the full-size rows of up to about 1,600,000 cycles
 TARGET_TIMEOUT ?= 14400
 
 .PHONY: targets

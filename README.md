@@ -109,12 +109,13 @@ installs missing packages and calls the test command.
 | Verdict latency | exactly 4 cycles on each of 12,825 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
 | Priority inversions, three-class mix | 0.00 % of 1,392 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.29 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
 | Ingress ready, 129-byte push-out load | 17.63 % of 40,000 cycles at 1,024 cells, 72 % of arrivals pushing out (target 99.9 % of 1,000,000); 4.63 % on the single-walk design | `make test` (`target_ingress_short`) |
-| Ingress ready, full size and length | 7.03 % of 1,000,000 cycles at 65,536 cells, 50.4 % of 281,244 arrivals pushing out (target 99.9 %), single-walk design | `make targets` (`target_ingress_full`) |
+| Ingress ready, full size and length | 33.37 % of 1,000,000 cycles at 65,536 cells, 46.2 % of 1,334,804 arrivals pushing out and the rest dropped by the policy (target 99.9 %); 7.03 % on the single-walk design | `make targets` (`target_ingress_full`) |
 | Ingress ready, 64-byte line rate | 16.98 % of 20,000 cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
 | Hot queue of one-cell packets | 0.168 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.102 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make test` (`hot_queue_129`, `hot_queue_64`, listed known failures) |
 | Throughput against the ideal model | 31.8 % short over 50,000 cycles at 1,024 cells (target within 1 %) | `make test` (`target_throughput_short`) |
 | Fragmentation overhead | skewed 0.0 % over 150 bursts at 1,024 cells (target 0.2 %) | `make test` (`target_fragmentation_short`) |
-| Fragmentation overhead, full size | skewed 0.0000 % of 119,540 arrivals over 3,000 bursts at 65,536 cells (target 0.2 %), single-walk design. The uniform and Zipfian runs were stopped before their end | `make targets` (`target_fragmentation_skewed_full`) |
+| Throughput against the ideal model, full size | 1.25 % above the ideal model over 1,000,000 cycles at 65,536 cells (2,866,886 cells delivered against 2,831,524), outside the target of within 1 % | `make targets` (`target_throughput_full`) |
+| Fragmentation overhead, full size | skewed 0.0000 % of 204,044 arrivals and Zipfian 0.0000 % of 185,072, over 3,000 bursts at 65,536 cells (target 0.2 %). The uniform run has no figure, as its traffic never filled the buffer | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
 | Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -601 ps `link_mem`, -130 ps `free_cells`, -24 ps `csr`. The other four units meet the clock | `make synth` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
 | Cells, registers, area, full size | 2,126,668 cells, 172,750 registers, 814,723 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
@@ -126,15 +127,12 @@ The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
 [doc/synthesis.rst](doc/synthesis.rst). The figures of `make test` come from
 its short runs at 1,024 cells. The full-size rows of `make targets` (65,536
-cells, about 1,000,000 cycles each) were run on the single-walk design before
-the four lanes. There, target 2 (skewed) was met and target 1 missed, and
-the throughput run (target 5) failed on a design fault at cycle 537,916
-(see the known issues), so target 5 has no full-size figure of a landed
-revision. The 1,024-cell
-rows of `make targets` were not repeated after the link memory was banked,
-and none of the full-size rows after the four lanes. No layout (`make pnr`)
-has been run. `make synth` builds the block unit by unit, because the whole
-block in one run did not fit beside other work in the machine's memory.
+cells, about 1,000,000 cycles each) were run on the present four-lane design,
+each in 22 to 83 minutes on a loaded machine. The 1,024-cell rows of
+`make targets` were not repeated after the link memory was banked. No layout
+(`make pnr`) has been run. `make synth` builds the block unit by unit,
+because the whole block in one run did not fit beside other work in the
+machine's memory.
 
 ## Known issues
 
@@ -142,7 +140,9 @@ block in one run did not fit beside other work in the machine's memory.
 |---|---|
 | Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy`, `link_mem`, `free_cells` and `csr` by 745, 601, 130 and 24 ps (doc/synthesis.rst). The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
 | Ingress ready and throughput targets missed | The push-out engine has four lanes, but a lane evicts one packet at a time, runs never span packets, and the dispatcher starts one walk a cycle. A hot queue is served by one lane at about a tenth of the rate it needs (R-3), and four events in one cycle are not reached at the top level (DR-7): the lanes start a cycle apart, and walks of equal length keep that offset, so their events never fall in one cycle. The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `four_queue_claims` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
-| Full-size throughput run | `target_throughput_full` (`make targets`) failed at cycle 537,916 on the single-walk design. A splice after a queue's tail that a walk had already evicted wrote the dead packet's record into its first cell, which by then started a packet of another queue. The splice now skips that write, and the testbench checks that every record write goes to a cell of the writing queue (before the fix, `lanes_random` with seeds 2 and 3 failed that check at cycles 12,109 and 12,107, and `lanes_random_seed2` is in the list for it). With the fix on the single-walk design (in a working tree that also held the search change of the next row, which was not kept) the full run passed, 1.15 % above the ideal model (target within 1 % short). It has not been repeated on the four-lane design. A second fault found on the way, a head left in place while 65,536 newer packets commit behind it, is fixed and covered by `old_head_wrap`. |
+| Full-size throughput run | `target_throughput_full` delivered 1.25 % more cells than the ideal model on the same trace. The testbench counts only a shortfall against the 1 % limit, so it prints the target as met, and the ideal model is not an upper bound on this trace (it admitted more cells than the block and delivered fewer). Its dequeue requests favour queues that are non-empty in the block, and the trace holds only the descriptors the block accepted. On the single-walk design the same run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
+| Uniform fragmentation at full size | `target_fragmentation_uniform_full` fails its own validity check: with bursts of 100 to 400 cycles to one port and dequeue at 70 %, the 65,536-cell buffer never fills, so no arrival meets a full buffer and the figure is void. Its TARGET line still prints the figure as met, and only the run's status shows the failure. |
+| Victim class outside the inversion mix | Measured as the testbench's inversion share, the push-outs of the full-size runs differ in victim class from the exact policy in 56.6 % of push-outs in `target_ingress_full` and 15 to 18 % in the throughput and fragmentation runs, with no victim-port deviation. Target 3 is measured only on its three-class mix, where it is met. |
 | Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. No test reaches this. A change that counts the packets spliced after the claim instead failed the link memory's unit testbench with four lanes and was not kept. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
