@@ -80,11 +80,14 @@ First review
      - Two event lanes cannot report four evicted packets per cycle.
      - high
      - Four event lanes at the ports, one per walker. Four events in one
-       cycle are reached in the link memory's unit testbench. At the top
-       level the walks start a cycle apart, and no more than two events
-       were seen in one cycle.
-     - unit ``tb_link_mem``; ``four_queue_claims`` and the cover point
-       ``evict_four_lanes`` (fail, listed in the known issues)
+       cycle are reached in the link memory's unit testbench, and at the top
+       level in ``walk_meets_dequeue`` (12 cycles) and
+       ``target_fragmentation_short`` (2), whose walks differ in length.
+       Walks start a cycle apart, so four alike claims never give four
+       events in one cycle.
+     - unit ``tb_link_mem``, ``walk_meets_dequeue`` and the cover point
+       ``evict_four_lanes``; ``four_queue_claims`` fails (listed in the
+       known issues)
    * - DR-8
      - Four dependent decisions with an 8-way maximum take about 40 ns.
      - high

@@ -384,7 +384,7 @@ Cover point                  What it shows                                     T
                              start and a claim decided in one cycle.
 ``evict_max_cells``          An eviction event of 72 cells.                    ``random``
 ``evict_one_cell``           An eviction event of one cell.                    ``r1_same_queue_reuse``
-``evict_four_lanes``         Eviction events on all four lanes in one cycle.   ``four_queue_claims``
+``evict_four_lanes``         Eviction events on all four lanes in one cycle.   ``walk_meets_dequeue``
 ``wr_two_cells``             A write handshake with ``m_wr_count`` = 2.        ``random``
 ``wr_backpressure_N``        ``m_wr_valid`` high and ``m_wr_ready`` low on     ``backpressure``
                              pipe N, one point per pipe.
@@ -529,8 +529,9 @@ Known weaknesses
   larger than the cells below it, so the start rule near regions is weakly
   exercised there. ``tb_decision`` and the model cover it.
 * The dispatcher starts one walk a cycle, so four eviction events in one
-  cycle (DR-7) are reached only in the link memory's unit testbench, and
-  ``four_queue_claims`` fails on it. Walks of equal length keep that offset
+  cycle (DR-7) come only from walks of different lengths, as in
+  ``walk_meets_dequeue`` and ``target_fragmentation_short``, and
+  ``four_queue_claims`` fails. Walks of equal length keep that offset
   of one cycle. In ``four_queue_claims`` and ``reset_lanes``, whose claims
   are all alike, the four lanes' events come in consecutive cycles, while
   ``lanes_random``, whose walks differ in length, reaches three in one

@@ -139,7 +139,7 @@ machine's memory.
 | Item | Reason |
 |---|---|
 | Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy`, `link_mem`, `free_cells` and `csr` by 745, 601, 130 and 24 ps (doc/synthesis.rst). The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
-| Ingress ready and throughput targets missed | The push-out engine has four lanes, but a lane evicts one packet at a time, runs never span packets, and the dispatcher starts one walk a cycle. A hot queue is served by one lane at about a tenth of the rate it needs (R-3), and four events in one cycle are not reached at the top level (DR-7): the lanes start a cycle apart, and walks of equal length keep that offset, so their events never fall in one cycle. The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `four_queue_claims` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
+| Ingress ready and throughput targets missed | The push-out engine has four lanes, but a lane evicts one packet at a time, runs never span packets, and the dispatcher starts one walk a cycle. A hot queue is served by one lane at about a tenth of the rate it needs (R-3), and four events in one cycle come only from walks of different lengths (DR-7): the lanes start a cycle apart, and walks of equal length keep that offset, so their events never fall in one cycle. The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `four_queue_claims` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
 | Full-size throughput run | `target_throughput_full` delivered 1.25 % more cells than the ideal model on the same trace. The testbench counts only a shortfall against the 1 % limit, so it prints the target as met, and the ideal model is not an upper bound on this trace (it admitted more cells than the block and delivered fewer). Its dequeue requests favour queues that are non-empty in the block, and the trace holds only the descriptors the block accepted. On the single-walk design the same run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Uniform fragmentation at full size | `target_fragmentation_uniform_full` fails its own validity check: with bursts of 100 to 400 cycles to one port and dequeue at 70 %, the 65,536-cell buffer never fills, so no arrival meets a full buffer and the figure is void. Its TARGET line still prints the figure as met, and only the run's status shows the failure. |
 | Victim class outside the inversion mix | Measured as the testbench's inversion share, the push-outs of the full-size runs differ in victim class from the exact policy in 56.6 % of push-outs in `target_ingress_full` and 15 to 18 % in the throughput and fragmentation runs, with no victim-port deviation. Target 3 is measured only on its three-class mix, where it is met. |
@@ -151,7 +151,7 @@ machine's memory.
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
-| CI time | `make ci` took about 115 minutes on this machine at the last landing, far over the half-hour aim. Most of it is the instrumented coverage build at -O0 and the test stage. |
+| CI time | `.ci/run` took 65 minutes on a clean clone on this machine (8 cores) while other simulations loaded it, against the half-hour aim. The test stage took 20 minutes, formal 6, mutants 7 and coverage 31. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
-| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. The coverage figures of the rebuilt design have not been recorded here, and its instrumented runs at full size take several minutes each. |
+| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.7 % of line points and 100 % of branch points of the RTL, and all 36 cover points (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
