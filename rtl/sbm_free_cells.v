@@ -91,6 +91,7 @@ module sbm_free_cells #(
   reg                             group_found;
   reg     [                  2:0] pops_issued;
   reg     [           BANK_W-1:0] pop_bank;
+  reg     [            BANKS-1:0] pop_hold;
   integer                         bank_index;
   integer                         group;
   integer                         offset;
@@ -103,7 +104,7 @@ module sbm_free_cells #(
       group_found = 1'b0;
       for (offset = 0; offset < GROUP_BANKS; offset = offset + 1) begin
         pop_bank = {group[GROUP_W-1:0], pop_pointer_reg + offset[MEMBER_W-1:0]};
-        if (pop_enable && list_nonempty[pop_bank] && !group_found) begin
+        if (pop_enable && list_nonempty[pop_bank] && !pop_hold[pop_bank] && !group_found) begin
           pop_read[pop_bank] = 1'b1;
           group_found = 1'b1;
         end
@@ -210,6 +211,40 @@ module sbm_free_cells #(
           source_blocked[source] = 1'b1;
       end
       merge_take[source] = !buffer_empty[source] && !source_blocked[source];
+    end
+  end
+
+  // A pop reaches its bank operation two cycles after its list read. The pops of the banks
+  // named by the runs of the source that ranks first by then are held back, so that a run
+  // buffered that early is not blocked by a pop of another chunk when it ranks first.
+  localparam [SOURCE_W-1:0] AHEAD = 2;
+  localparam [SOURCE_W-1:0] AHEAD_WRAP = SOURCES - 2;
+  reg [SOURCES*BANK_W-1:0] newest_bank_reg;
+  integer newest;
+  integer held;
+  wire [SOURCE_W-1:0] ahead_source = (free_pointer_reg >= AHEAD_WRAP) ?
+      free_pointer_reg - AHEAD_WRAP : free_pointer_reg + AHEAD;
+
+  // bank of the run pushed last, the second entry of a full buffer
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      newest_bank_reg <= {(SOURCES * BANK_W) {1'b0}};
+    end else begin
+      for (newest = 0; newest < SOURCES; newest = newest + 1) begin
+        if (free_valid[newest] && free_ready[newest]) begin
+          newest_bank_reg[newest*BANK_W+:BANK_W] <= free_runs[newest*FREE_W+CHUNK_SHIFT+:BANK_W];
+        end
+      end
+    end
+  end
+
+  always @(*) begin
+    pop_hold = {BANKS{1'b0}};
+    for (held = 0; held < SOURCES; held = held + 1) begin
+      if (held[SOURCE_W-1:0] == ahead_source && !buffer_empty[held])
+        pop_hold[source_bank[held]] = 1'b1;
+      if (held[SOURCE_W-1:0] == ahead_source && buffer_full[held])
+        pop_hold[newest_bank_reg[held*BANK_W+:BANK_W]] = 1'b1;
     end
   end
 

@@ -412,20 +412,37 @@ module sbm_link_mem #(
 
   // A successor read goes out only in a cycle without an unlink and alone, so
   // its own unlink in the next cycle is the only one since the room check.
-  wire unlink_any = (|walk_succ_loaded) || (|walk_unlink_request);
-  wire [LANES-1:0] succ_request = walk_record_request & walk_succ_read & {LANES{!unlink_any}};
+  wire succ_loaded_any = |walk_succ_loaded;
+  wire [LANES-1:0] succ_want = walk_record_request & walk_succ_read;
 
-  // one successor reader, rotating, moved on by its grant
+  // Successor reads and the unlinks of walkers with the successor in the
+  // registers take turns when both wait. A read that has the turn holds those
+  // unlinks back until the banks grant it, so neither side can starve the other.
+  reg succ_turn_reg;
+  wire succ_first = succ_turn_reg || !(|walk_unlink_request);
+  wire succ_hold = succ_turn_reg && (|succ_want);
+  wire [LANES-1:0] succ_request = succ_want & {LANES{!succ_loaded_any && succ_first}};
+
+  // one successor reader, rotating, kept until its grant
   reg [LANES-1:0] succ_above_reg;
+  reg [LANES-1:0] succ_kept_reg;
+  wire [LANES-1:0] succ_kept = succ_request & succ_kept_reg;
   wire [LANES-1:0] succ_above = succ_request & succ_above_reg;
-  wire [LANES-1:0] succ_pick = (|succ_above) ? (succ_above & (~succ_above + 1'b1)) :
+  wire [LANES-1:0] succ_pick = (|succ_kept) ? succ_kept :
+      (|succ_above) ? (succ_above & (~succ_above + 1'b1)) :
       (succ_request & (~succ_request + 1'b1));
+  wire succ_granted = |(succ_pick & walk_record_grant);
 
   always @(posedge clk) begin
     if (!rst_n) begin
       succ_above_reg <= {LANES{1'b1}};
-    end else if (|(succ_pick & walk_record_grant)) begin
-      succ_above_reg <= ~((succ_pick << 1) - 1'b1);
+      succ_kept_reg  <= {LANES{1'b0}};
+      succ_turn_reg  <= 1'b0;
+    end else begin
+      if (succ_granted) succ_above_reg <= ~((succ_pick << 1) - 1'b1);
+      succ_kept_reg <= succ_pick & ~walk_record_grant;
+      if (succ_granted) succ_turn_reg <= 1'b0;
+      else if ((|walk_unlink_grant) && (|succ_want)) succ_turn_reg <= 1'b1;
     end
   end
 
@@ -443,7 +460,7 @@ module sbm_link_mem #(
   ) u_unlink_arbiter (
       .clk    (clk),
       .rst_n  (rst_n),
-      .request(walk_unlink_request & {LANES{!(|walk_succ_loaded)}}),
+      .request(walk_unlink_request & {LANES{!succ_loaded_any && !succ_hold}}),
       .grant  (walk_unlink_grant)
   );
 

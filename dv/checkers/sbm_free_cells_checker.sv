@@ -36,6 +36,8 @@ module sbm_free_cells_checker #(
     input logic [           2:0] ready_avail,
     input logic [16*LOCAL_W-1:0] pop_stage_local_reg,
     input logic [           8:0] buffer_empty,
+    input logic [           8:0] buffer_full,
+    input logic [           3:0] free_pointer_reg,
     input logic [  9*FREE_W-1:0] buffer_runs,
     input logic [           8:0] merge_take
 );
@@ -43,6 +45,8 @@ module sbm_free_cells_checker #(
   localparam int SOURCES = 9;
   localparam int ALLOC_LATENCY = 2;
   localparam int READY_DEPTH = 32;
+  // the push-out engine's free port term M of the eviction deadline
+  localparam int FREE_PORT_BOUND = 10;
 
   wire [SOURCES-1:0] free_valid = {po_free_valid, dq_free_valid};
   wire [SOURCES-1:0] free_ready = {fc_po_free_ready, fc_dq_free_ready};
@@ -120,9 +124,20 @@ module sbm_free_cells_checker #(
     assert property (@(posedge clk) disable iff (!rst_n)
         free_valid[source] && init_done |-> ##[0:64] free_ready[source]);
 
+    // A run that ranks first is taken when it was already in its buffer two cycles before,
+    // which is when the pops of its bank were held back. Every run ranks first within
+    // nine cycles, so a buffer holding a run has one taken within the free port bound.
+    a_first_taken :
+    assert property (@(posedge clk) disable iff (!rst_n)
+        !buffer_empty[source] && free_pointer_reg == source && $past(rst_n, 2) &&
+        (($past(buffer_full[source], 2) &&
+        !($past(merge_take[source], 2) && $past(merge_take[source]))) ||
+        (!$past(buffer_empty[source], 2) && !$past(merge_take[source], 2) &&
+        !$past(merge_take[source]))) |-> merge_take[source]);
+
     a_merge_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !buffer_empty[source] |-> ##[0:64] merge_take[source]);
+        !buffer_empty[source] |-> ##[0:FREE_PORT_BOUND] merge_take[source]);
 
     a_merge_buffered :
     assert property (@(posedge clk) disable iff (!rst_n) merge_take[source] |-> !buffer_empty[source]);
@@ -227,6 +242,8 @@ bind sbm_free_cells sbm_free_cells_checker #(
     .ready_avail        (ready_avail),
     .pop_stage_local_reg(pop_stage_local_reg),
     .buffer_empty       (buffer_empty),
+    .buffer_full        (buffer_full),
+    .free_pointer_reg   (free_pointer_reg),
     .buffer_runs        (buffer_runs),
     .merge_take         (merge_take)
 );

@@ -18,6 +18,7 @@ module sbm_link_mem_checker #(
     input logic [              3:0] walk_record_grant,
     input logic [              3:0] walk_succ_read,
     input logic [              3:0] walk_succ_loaded,
+    input logic [              3:0] walk_unlink_request,
     input logic [              3:0] lm_walk_done,
     input logic [              3:0] po_walk_valid,
     input logic [              3:0] lm_walk_ready,
@@ -82,6 +83,33 @@ module sbm_link_mem_checker #(
   assert property ($onehot0(succ_granted));
   a_succ_read_alone :
   assert property (|succ_granted |-> !(|lm_walk_done));
+
+  // Successor reads and register unlinks alternate, and the reads rotate, so
+  // a pending read goes no later than the eighth of these (three other reads,
+  // each after at most one unlink, then an unlink and its own).
+  localparam int SUCC_TURNS = 2 * LANES;
+  // four read and unlink pairs of R + 6 + 3 cycles each
+  localparam int UNLINK_BOUND = LANES * (2 * LANES * 7 + 6 + 3);
+
+  wire [LANES-1:0] succ_pending = walk_record_request & walk_succ_read;
+  wire register_unlink = |(lm_walk_done & ~walk_succ_loaded);
+  int succ_turns[LANES];
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n || !succ_pending[lane] || succ_granted[lane]) succ_turns[lane] <= 0;
+      else succ_turns[lane] <= succ_turns[lane] + int'(|succ_granted) + int'(register_unlink);
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_succ
+    a_succ_turns :
+    assert property (succ_pending[lane] |-> succ_turns[lane] < SUCC_TURNS);
+    a_succ_unlink_bound :
+    assert property (walk_succ_read[lane] |-> ##[0:UNLINK_BOUND] lm_walk_done[lane]);
+    a_register_unlink_bound :
+    assert property (walk_unlink_request[lane] |-> ##[0:UNLINK_BOUND] lm_walk_done[lane]);
+  end
 
   for (genvar port = 0; port < 8; port++) begin : g_port
     a_read_held :
@@ -314,7 +342,12 @@ module sbm_link_walk_checker #(
     input logic              succ_read,
     input logic              succ_loaded,
     input logic              unlink_grant,
-    input logic              unlink
+    input logic              unlink,
+    input logic              wait_start,
+    input logic              present,
+    input logic              ahead_out,
+    input logic              link_request,
+    input logic              link_grant
 );
 
   default clocking cb @(posedge clk);
@@ -338,6 +371,16 @@ module sbm_link_walk_checker #(
   assert property (record_grant && succ_read |=> succ_loaded && unlink);
   a_unlink_granted :
   assert property (unlink |-> succ_loaded || unlink_grant);
+
+  // a walk starts in its queue check only on a settled queue
+  a_start_settled :
+  assert property (wait_start |-> present && !detach_busy);
+  // an interior run goes out with the entry granted in the cycle before
+  a_interior_entry :
+  assert property (ahead_out |-> $past(link_request && link_grant));
+  // the event cycle carries no run, as the lane counts runs per packet
+  a_event_alone :
+  assert property (packet_valid |-> !run_valid);
 
 endmodule
 
