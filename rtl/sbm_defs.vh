@@ -117,6 +117,14 @@
 `define SBM_SEQ_W           16
 `define SBM_RESV_W          17
 
+// claim record fifo, and the window of its oldest records that the dispatcher reads
+`define SBM_CLAIM_DEPTH       32
+`define SBM_CLAIM_PTR_W       5
+`define SBM_CLAIM_COUNT_W     6
+`define SBM_CLAIM_AFULL_FREE  24
+`define SBM_CLAIM_WINDOW      4
+`define SBM_CLAIM_WINDOW_W    2
+
 // claim record, per class: {seq, first_cell, beyond, named}
 `define SBM_NAMED_W         5
 `define SBM_BEYOND_W        7

@@ -75,10 +75,16 @@ module sbm_pushout #(
   // four cycles after its handshake and s_desc_ready is registered from afull,
   // so handshakes go on for one cycle after it rises, and the count it is
   // formed from does not yet hold the push of its own cycle.
-  localparam CLAIM_DEPTH = 32;
-  localparam CLAIM_PTR_W = 5;
-  localparam CLAIM_COUNT_W = 6;
-  localparam CLAIM_AFULL_FREE = 24;
+  localparam CLAIM_DEPTH = `SBM_CLAIM_DEPTH;
+  localparam CLAIM_PTR_W = `SBM_CLAIM_PTR_W;
+  localparam CLAIM_COUNT_W = `SBM_CLAIM_COUNT_W;
+  localparam CLAIM_AFULL_FREE = `SBM_CLAIM_AFULL_FREE;
+
+  // dispatch window over the oldest records
+  localparam WINDOW = `SBM_CLAIM_WINDOW;
+  localparam WINDOW_W = `SBM_CLAIM_WINDOW_W;
+  localparam POP_W = WINDOW_W + 1;
+  localparam WAIT_W = $clog2(WINDOW * CLASSES + 1);
 
   localparam LANE_W = `SBM_PIPE_W;
   localparam CLASS_ID_W = `SBM_CLASS_W;
@@ -91,16 +97,19 @@ module sbm_pushout #(
 
   integer                           i;
   integer                           c;
+  integer                           k;
+  integer                           j;
 
   // claim record fifo, up to four pushes a cycle in pipe order
   reg     [CLAIM_DEPTH*ENTRY_W-1:0] entry_reg;
   reg     [        CLAIM_PTR_W-1:0] head_reg;
   reg     [        CLAIM_PTR_W-1:0] tail_reg;
   reg     [      CLAIM_COUNT_W-1:0] count_reg;
-  reg     [        CLAIM_PTR_W-1:0] push_slot  [0:PIPES-1];
+  reg     [        CLAIM_PTR_W-1:0] push_slot   [0:PIPES-1];
   reg     [                    2:0] push_count;
   reg     [      ENTRY_W*PIPES-1:0] push_entry;
-  wire                              entry_pop;
+  reg     [      CLASSES*PIPES-1:0] push_wanted;
+  reg     [              POP_W-1:0] pop_count;
 
   always @* begin
     push_count = 3'd0;
@@ -115,15 +124,41 @@ module sbm_pushout #(
             adm_claim_beyond[(i*CLASSES+c)*BEYOND_W+:BEYOND_W];
         push_entry[i*ENTRY_W+PW+c*CLASS_W+FIRST_LSB+:CW] = adm_claim_first[(i*CLASSES+c)*CW+:CW];
         push_entry[i*ENTRY_W+PW+c*CLASS_W+SEQ_LSB+:SW] = adm_claim_seq[(i*CLASSES+c)*SW+:SW];
+        push_wanted[i*CLASSES+c] =
+            (adm_claim_named[(i*CLASSES+c)*NAMED_W+:NAMED_W] != {NAMED_W{1'b0}}) ||
+            (adm_claim_beyond[(i*CLASSES+c)*BEYOND_W+:BEYOND_W] != {BEYOND_W{1'b0}});
       end
     end
   end
 
+  // classes to walk, kept beside each record
+  reg [CLAIM_DEPTH*CLASSES-1:0] wanted_reg;
+
   always @(posedge clk) begin
     for (i = 0; i < PIPES; i = i + 1) begin
-      if (adm_claim_valid[i])
-        entry_reg[push_slot[i]*ENTRY_W+:ENTRY_W] <= push_entry[i*ENTRY_W+:ENTRY_W];
+      if (adm_claim_valid[i]) begin
+        entry_reg[push_slot[i]*ENTRY_W+:ENTRY_W]  <= push_entry[i*ENTRY_W+:ENTRY_W];
+        wanted_reg[push_slot[i]*CLASSES+:CLASSES] <= push_wanted[i*CLASSES+:CLASSES];
+      end
     end
+  end
+
+  // The head is also kept one-hot, so the window reads its records without
+  // an adder or a binary mux in front of the dispatch.
+  reg [CLAIM_DEPTH-1:0] head_select_reg;
+  reg [CLAIM_DEPTH-1:0] head_select_next;
+
+  always @* begin
+    head_select_next = head_select_reg;
+    for (j = 1; j <= WINDOW; j = j + 1) begin
+      if (pop_count == j[POP_W-1:0])
+        head_select_next = (head_select_reg << j) | (head_select_reg >> (CLAIM_DEPTH - j));
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) head_select_reg <= {{(CLAIM_DEPTH - 1) {1'b0}}, 1'b1};
+    else head_select_reg <= head_select_next;
   end
 
   always @(posedge clk) begin
@@ -133,20 +168,39 @@ module sbm_pushout #(
       count_reg <= {CLAIM_COUNT_W{1'b0}};
     end else begin
       tail_reg <= tail_reg + {{(CLAIM_PTR_W - 3) {1'b0}}, push_count};
-      if (entry_pop) head_reg <= head_reg + 1'b1;
+      head_reg <= head_reg + {{(CLAIM_PTR_W - POP_W) {1'b0}}, pop_count};
       count_reg <= count_reg + {{(CLAIM_COUNT_W - 3) {1'b0}}, push_count} -
-          {{(CLAIM_COUNT_W - 1) {1'b0}}, entry_pop};
+          {{(CLAIM_COUNT_W - POP_W) {1'b0}}, pop_count};
     end
   end
 
   wire [CLAIM_COUNT_W-1:0] free_entries = CLAIM_DEPTH[CLAIM_COUNT_W-1:0] - count_reg;
   assign po_claim_afull = (free_entries < CLAIM_AFULL_FREE[CLAIM_COUNT_W-1:0]);
 
-  // classes of the head record, lowest first, each to a free lane
-  wire entry_valid = (count_reg != {CLAIM_COUNT_W{1'b0}});
-  wire [ENTRY_W-1:0] head_entry = entry_reg[head_reg*ENTRY_W+:ENTRY_W];
-  wire [PW-1:0] head_port = head_entry[PW-1:0];
-  reg [CLASSES-1:0] served_reg;
+  // window of the oldest records
+  reg [WINDOW*ENTRY_W-1:0] window_entry;
+  reg [WINDOW*CLASSES-1:0] window_wanted;
+  reg [WINDOW-1:0] window_valid;
+
+  always @* begin
+    window_entry  = {(WINDOW * ENTRY_W) {1'b0}};
+    window_wanted = {(WINDOW * CLASSES) {1'b0}};
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      window_valid[k] = (count_reg > k[CLAIM_COUNT_W-1:0]);
+      for (j = 0; j < CLAIM_DEPTH; j = j + 1) begin
+        if (head_select_reg[(j+CLAIM_DEPTH-k)%CLAIM_DEPTH]) begin
+          window_entry[k*ENTRY_W+:ENTRY_W] = window_entry[k*ENTRY_W+:ENTRY_W] |
+              entry_reg[j*ENTRY_W+:ENTRY_W];
+          window_wanted[k*CLASSES+:CLASSES] = window_wanted[k*CLASSES+:CLASSES] |
+              wanted_reg[j*CLASSES+:CLASSES];
+        end
+      end
+    end
+  end
+
+  genvar g;
+
+  reg [WINDOW*CLASSES-1:0] served_reg;
   reg [LANES-1:0] command_reg;
   reg [LANES-1:0] walking_reg;
   reg [LANES*QW-1:0] walk_queue_reg;
@@ -154,57 +208,140 @@ module sbm_pushout #(
   reg [LANES*BEYOND_W-1:0] beyond_left_reg;
   reg [LANES*CW-1:0] walk_first_reg;
   reg [LANES*SW-1:0] walk_seq_reg;
-  reg [CLASSES-1:0] wanted;
-  reg [CLASSES-1:0] blocked;
-  reg [CLASS_ID_W-1:0] pick;
-  reg pick_valid;
-  reg [LANE_W-1:0] lane_pick;
-  reg lane_pick_valid;
 
   // a lane is taken from the issue to its unlink
   wire [LANES-1:0] lane_used = command_reg | walking_reg;
 
+  // rank of each free lane
+  reg [WAIT_W-1:0] free_count;
+  reg [LANES*WAIT_W-1:0] lane_rank;
+
   always @* begin
-    blocked = {CLASSES{1'b0}};
+    free_count = {WAIT_W{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
-      if (lane_used[i] && (walk_queue_reg[i*QW+CLASS_ID_W+:PW] == head_port))
-        blocked = blocked | ({{(CLASSES - 1) {1'b0}}, 1'b1} << walk_queue_reg[i*QW+:CLASS_ID_W]);
+      lane_rank[i*WAIT_W+:WAIT_W] = free_count;
+      free_count = free_count + {{(WAIT_W - 1) {1'b0}}, !lane_used[i]};
     end
-    for (c = 0; c < CLASSES; c = c + 1) begin
-      wanted[c] = ((head_entry[PW+c*CLASS_W+NAMED_LSB+:NAMED_W] != {NAMED_W{1'b0}}) ||
-          (head_entry[PW+c*CLASS_W+BEYOND_LSB+:BEYOND_W] != {BEYOND_W{1'b0}})) && !served_reg[c];
-    end
-    pick = {CLASS_ID_W{1'b0}};
-    pick_valid = 1'b0;
-    for (c = CLASSES - 1; c >= 0; c = c - 1) begin
-      if (wanted[c] && !blocked[c]) begin
-        pick = c[CLASS_ID_W-1:0];
-        pick_valid = 1'b1;
+  end
+
+  // classes left to issue, and those held for their queue
+  reg [WINDOW*CLASSES-1:0] pending;
+  reg [WINDOW*CLASSES-1:0] blocked;
+
+  always @* begin
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        pending[k*CLASSES+c] = window_valid[k] && !served_reg[k*CLASSES+c] &&
+            window_wanted[k*CLASSES+c];
       end
     end
-    lane_pick = {LANE_W{1'b0}};
-    lane_pick_valid = 1'b0;
-    for (i = LANES - 1; i >= 0; i = i - 1) begin
-      if (!lane_used[i]) begin
-        lane_pick = i[LANE_W-1:0];
-        lane_pick_valid = 1'b1;
+    blocked = {(WINDOW * CLASSES) {1'b0}};
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      for (i = 0; i < LANES; i = i + 1) begin
+        if (lane_used[i] && (walk_queue_reg[i*QW+CLASS_ID_W+:PW] == window_entry[k*ENTRY_W+:PW]))
+          blocked[k*CLASSES+:CLASSES] = blocked[k*CLASSES+:CLASSES] |
+              ({{(CLASSES - 1) {1'b0}}, 1'b1} << walk_queue_reg[i*QW+:CLASS_ID_W]);
+      end
+      for (j = 0; j < k; j = j + 1) begin
+        if (window_entry[j*ENTRY_W+:PW] == window_entry[k*ENTRY_W+:PW])
+          blocked[k*CLASSES+:CLASSES] = blocked[k*CLASSES+:CLASSES] | pending[j*CLASSES+:CLASSES];
       end
     end
   end
 
-  wire [CLASS_W-1:0] pick_fields = head_entry[PW+pick*CLASS_W+:CLASS_W];
-  wire issue = entry_valid && pick_valid && lane_pick_valid;
-  wire [CLASSES-1:0] issue_class = issue ? ({{(CLASSES - 1) {1'b0}}, 1'b1} << pick) :
-      {CLASSES{1'b0}};
-  wire [LANES-1:0] issue_lane = issue ? ({{(LANES - 1) {1'b0}}, 1'b1} << lane_pick) : {LANES{1'b0}};
+  // A record takes only the free lanes left over by the classes still waiting
+  // in the records ahead of it. A later record then never holds the lane that
+  // an older class needs once its queue is released, which the eviction
+  // deadline relies on. Picks are ranked from that offset, so the records
+  // choose side by side.
+  reg [WINDOW*CLASSES-1:0] pick;
+  reg [WINDOW*CLASSES*WAIT_W-1:0] pick_rank;
+  reg [WAIT_W-1:0] waiting_ahead;
+  reg [WAIT_W-1:0] budget;
+  reg [WAIT_W-1:0] ready_below;
 
-  // the record leaves with the issue of its last wanted class
-  assign entry_pop = entry_valid && ((wanted & ~issue_class) == {CLASSES{1'b0}});
+  always @* begin
+    waiting_ahead = {WAIT_W{1'b0}};
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      budget = (free_count > waiting_ahead) ? free_count - waiting_ahead : {WAIT_W{1'b0}};
+      ready_below = {WAIT_W{1'b0}};
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        pick[k*CLASSES+c] = pending[k*CLASSES+c] && !blocked[k*CLASSES+c] && (ready_below < budget);
+        pick_rank[(k*CLASSES+c)*WAIT_W+:WAIT_W] = waiting_ahead + ready_below;
+        ready_below = ready_below +
+            {{(WAIT_W - 1) {1'b0}}, pending[k*CLASSES+c] && !blocked[k*CLASSES+c]};
+      end
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        waiting_ahead = waiting_ahead + {{(WAIT_W - 1) {1'b0}}, pending[k*CLASSES+c]};
+      end
+    end
+  end
+
+  // each free lane takes the pick of its rank
+  reg [LANES-1:0] issue_lane;
+  reg [LANES*WINDOW_W-1:0] issue_record;
+  reg [LANES*CLASS_ID_W-1:0] issue_class;
+
+  always @* begin
+    issue_lane   = {LANES{1'b0}};
+    issue_record = {(LANES * WINDOW_W) {1'b0}};
+    issue_class  = {(LANES * CLASS_ID_W) {1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      for (k = 0; k < WINDOW; k = k + 1) begin
+        for (c = 0; c < CLASSES; c = c + 1) begin
+          if (!lane_used[i] && pick[k*CLASSES+c] &&
+              (pick_rank[(k*CLASSES+c)*WAIT_W+:WAIT_W] == lane_rank[i*WAIT_W+:WAIT_W])) begin
+            issue_lane[i] = 1'b1;
+            issue_record[i*WINDOW_W+:WINDOW_W] = issue_record[i*WINDOW_W+:WINDOW_W] |
+                k[WINDOW_W-1:0];
+            issue_class[i*CLASS_ID_W+:CLASS_ID_W] = issue_class[i*CLASS_ID_W+:CLASS_ID_W] |
+                c[CLASS_ID_W-1:0];
+          end
+        end
+      end
+    end
+  end
+
+  wire [LANES*PW-1:0] issue_port;
+  wire [LANES*CLASS_W-1:0] issue_fields;
+
+  generate
+    for (g = 0; g < LANES; g = g + 1) begin : g_issue
+      wire [ENTRY_W-1:0] entry = window_entry[issue_record[g*WINDOW_W+:WINDOW_W]*ENTRY_W+:ENTRY_W];
+
+      assign issue_port[g*PW+:PW] = entry[PW-1:0];
+      assign issue_fields[g*CLASS_W+:CLASS_W] =
+          entry[PW+issue_class[g*CLASS_ID_W+:CLASS_ID_W]*CLASS_W+:CLASS_W];
+    end
+  endgenerate
+
+  // the leading records with every wanted class issued leave together
+  reg [WINDOW*CLASSES-1:0] served_now;
+  reg [WINDOW-1:0] record_done;
+  reg [WINDOW*CLASSES-1:0] served_next;
+
+  always @* begin
+    served_now = served_reg | pick;
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      record_done[k] = window_valid[k] &&
+          ((pending[k*CLASSES+:CLASSES] & ~pick[k*CLASSES+:CLASSES]) == {CLASSES{1'b0}});
+    end
+    pop_count = WINDOW[POP_W-1:0];
+    for (k = WINDOW - 1; k >= 0; k = k - 1) begin
+      if (!record_done[k]) pop_count = k[POP_W-1:0];
+    end
+    served_next = {(WINDOW * CLASSES) {1'b0}};
+    for (k = 0; k < WINDOW; k = k + 1) begin
+      for (j = 0; k + j < WINDOW; j = j + 1) begin
+        if (pop_count == j[POP_W-1:0])
+          served_next[k*CLASSES+:CLASSES] = served_now[(k+j)*CLASSES+:CLASSES];
+      end
+    end
+  end
 
   always @(posedge clk) begin
-    if (!rst_n) served_reg <= {CLASSES{1'b0}};
-    else if (entry_pop) served_reg <= {CLASSES{1'b0}};
-    else served_reg <= served_reg | issue_class;
+    if (!rst_n) served_reg <= {(WINDOW * CLASSES) {1'b0}};
+    else served_reg <= served_next;
   end
 
   // a command goes out in its issue cycle and is held in the lane until taken
@@ -246,11 +383,11 @@ module sbm_pushout #(
   always @(posedge clk) begin
     for (i = 0; i < LANES; i = i + 1) begin
       if (issue_lane[i]) begin
-        walk_queue_reg[i*QW+:QW] <= {head_port, pick};
-        named_left_reg[i*NAMED_W+:NAMED_W] <= pick_fields[NAMED_LSB+:NAMED_W];
-        beyond_left_reg[i*BEYOND_W+:BEYOND_W] <= pick_fields[BEYOND_LSB+:BEYOND_W];
-        walk_first_reg[i*CW+:CW] <= pick_fields[FIRST_LSB+:CW];
-        walk_seq_reg[i*SW+:SW] <= pick_fields[SEQ_LSB+:SW];
+        walk_queue_reg[i*QW+:QW] <= {issue_port[i*PW+:PW], issue_class[i*CLASS_ID_W+:CLASS_ID_W]};
+        named_left_reg[i*NAMED_W+:NAMED_W] <= issue_fields[i*CLASS_W+NAMED_LSB+:NAMED_W];
+        beyond_left_reg[i*BEYOND_W+:BEYOND_W] <= issue_fields[i*CLASS_W+BEYOND_LSB+:BEYOND_W];
+        walk_first_reg[i*CW+:CW] <= issue_fields[i*CLASS_W+FIRST_LSB+:CW];
+        walk_seq_reg[i*SW+:SW] <= issue_fields[i*CLASS_W+SEQ_LSB+:SW];
       end else if (lm_evict_packet_valid[i]) begin
         if (named_packet[i])
           named_left_reg[i*NAMED_W+:NAMED_W] <= named_left_reg[i*NAMED_W+:NAMED_W] - 1'b1;
@@ -263,19 +400,19 @@ module sbm_pushout #(
 
   // a held command is read back from the walk state, whose counts stay as
   // issued until the first packet event
-  genvar g;
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_command
       assign po_walk_valid[g] = command_reg[g] || issue_lane[g];
-      assign po_walk_queue[g*QW+:QW] = command_reg[g] ? walk_queue_reg[g*QW+:QW] : {head_port, pick};
+      assign po_walk_queue[g*QW+:QW] = command_reg[g] ? walk_queue_reg[g*QW+:QW] :
+          {issue_port[g*PW+:PW], issue_class[g*CLASS_ID_W+:CLASS_ID_W]};
       assign po_walk_named[g*NAMED_W+:NAMED_W] = command_reg[g] ?
-          named_left_reg[g*NAMED_W+:NAMED_W] : pick_fields[NAMED_LSB+:NAMED_W];
+          named_left_reg[g*NAMED_W+:NAMED_W] : issue_fields[g*CLASS_W+NAMED_LSB+:NAMED_W];
       assign po_walk_beyond[g*BEYOND_W+:BEYOND_W] = command_reg[g] ?
-          beyond_left_reg[g*BEYOND_W+:BEYOND_W] : pick_fields[BEYOND_LSB+:BEYOND_W];
+          beyond_left_reg[g*BEYOND_W+:BEYOND_W] : issue_fields[g*CLASS_W+BEYOND_LSB+:BEYOND_W];
       assign po_walk_first[g*CW+:CW] = command_reg[g] ? walk_first_reg[g*CW+:CW] :
-          pick_fields[FIRST_LSB+:CW];
+          issue_fields[g*CLASS_W+FIRST_LSB+:CW];
       assign po_walk_seq[g*SW+:SW] = command_reg[g] ? walk_seq_reg[g*SW+:SW] :
-          pick_fields[SEQ_LSB+:SW];
+          issue_fields[g*CLASS_W+SEQ_LSB+:SW];
     end
   endgenerate
 

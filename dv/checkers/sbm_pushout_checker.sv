@@ -1,16 +1,20 @@
 `include "sbm_defs.vh"
 
 module sbm_pushout_checker #(
-    parameter NUM_CELLS = 65536
+    parameter  NUM_CELLS = 65536,
+    localparam ENTRY_W   = `SBM_PORT_W + `SBM_CLASSES * `SBM_CLAIM_CLASS_W($clog2(NUM_CELLS))
 ) (
     input logic clk,
     input logic rst_n,
     input logic [`SBM_PIPES-1:0] adm_claim_valid,
-    input logic [5:0] count_reg,
+    input logic [`SBM_CLAIM_COUNT_W-1:0] count_reg,
     input logic [2:0] push_count,
-    input logic [4:0] head_reg,
-    input logic [4:0] tail_reg,
-    input logic entry_pop,
+    input logic [`SBM_CLAIM_PTR_W-1:0] head_reg,
+    input logic [`SBM_CLAIM_DEPTH-1:0] head_select_reg,
+    input logic [`SBM_CLAIM_PTR_W-1:0] tail_reg,
+    input logic [`SBM_CLAIM_WINDOW_W:0] pop_count,
+    input logic [`SBM_CLAIM_DEPTH*ENTRY_W-1:0] entry_reg,
+    input logic [`SBM_PIPES*`SBM_CLAIM_WINDOW_W-1:0] issue_record,
     input logic po_claim_afull,
     input logic [`SBM_QUEUES-1:0] po_queue_busy,
     input logic [`SBM_PIPES-1:0] po_walk_valid,
@@ -56,6 +60,15 @@ module sbm_pushout_checker #(
   localparam BEYOND_W = `SBM_BEYOND_W;
   localparam SW = `SBM_SEQ_W;
   localparam RUN_COUNT_W = 8;
+  localparam int CLASSES = `SBM_CLASSES;
+  localparam int PW = `SBM_PORT_W;
+  localparam int CLASS_ID_W = `SBM_CLASS_W;
+  localparam int CLASS_W = `SBM_CLAIM_CLASS_W(CW);
+  localparam int SEQ_LSB = `SBM_CLAIM_SEQ_LSB(CW);
+  localparam int CLAIM_DEPTH = `SBM_CLAIM_DEPTH;
+  localparam int PTR_W = `SBM_CLAIM_PTR_W;
+  localparam int WINDOW = `SBM_CLAIM_WINDOW;
+  localparam int WINDOW_W = `SBM_CLAIM_WINDOW_W;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -63,9 +76,23 @@ module sbm_pushout_checker #(
 
   // claim record fifo
   a_claim_room :
-  assert property (count_reg + push_count <= 32);
+  assert property (count_reg + push_count <= CLAIM_DEPTH);
   a_claim_afull :
-  assert property (po_claim_afull == (count_reg > 8));
+  assert property (po_claim_afull == (count_reg > CLAIM_DEPTH - `SBM_CLAIM_AFULL_FREE));
+  a_head_select :
+  assert property (head_select_reg == CLAIM_DEPTH'(1) << head_reg);
+
+  // slots of this cycle's pushes
+  logic [PTR_W-1:0] push_at[`SBM_PIPES];
+
+  always_comb begin
+    logic [PTR_W-1:0] offset;
+    offset = '0;
+    for (int pipe = 0; pipe < `SBM_PIPES; pipe++) begin
+      push_at[pipe] = tail_reg + offset;
+      offset = offset + PTR_W'(adm_claim_valid[pipe]);
+    end
+  end
 
   // lanes and queues
   logic [LANES-1:0] lane_used;
@@ -81,8 +108,139 @@ module sbm_pushout_checker #(
 
   a_busy_is_lanes :
   assert property (po_queue_busy == lanes_busy);
-  a_one_issue :
-  assert property ($onehot0(po_walk_valid & ~command_reg));
+
+  // Dispatch order. The classes issued from each record slot are kept here
+  // from the new commands, apart from the engine's own served bits.
+  logic [CLASSES-1:0] slot_issued[CLAIM_DEPTH];
+  logic [LANES-1:0] issue_lane;
+  logic [PTR_W-1:0] issue_slot[LANES];
+  logic [CLASS_ID_W-1:0] issue_class[LANES];
+  logic [LANES-1:0] issue_matches;
+  logic [LANES-1:0] older_waiting;
+  logic [CLASSES-1:0] issued_now[WINDOW];
+  logic [WINDOW-1:0] left_unissued;
+  logic [ENTRY_W-1:0] head_entry;
+  logic [CLASSES-1:0] head_wanted;
+  logic head_ready;
+
+  function automatic logic [ENTRY_W-1:0] record_at(logic [PTR_W-1:0] slot);
+    return entry_reg[slot*ENTRY_W+:ENTRY_W];
+  endfunction
+
+  function automatic logic [CLASSES-1:0] wanted_of(logic [ENTRY_W-1:0] entry);
+    logic [CLASSES-1:0] wanted;
+    for (int class_id = 0; class_id < CLASSES; class_id++) begin
+      wanted[class_id] = entry[PW+class_id*CLASS_W+`SBM_CLAIM_NAMED_LSB+:NAMED_W] != 0 ||
+          entry[PW+class_id*CLASS_W+`SBM_CLAIM_BEYOND_LSB+:BEYOND_W] != 0;
+    end
+    return wanted;
+  endfunction
+
+  always_comb begin
+    issue_lane = po_walk_valid & ~command_reg;
+    for (int record = 0; record < WINDOW; record++) issued_now[record] = '0;
+    for (int lane = 0; lane < LANES; lane++) begin
+      logic [ENTRY_W-1:0] entry;
+      logic [CLASS_W-1:0] fields;
+      logic [PW-1:0] port;
+      issue_slot[lane] = head_reg + PTR_W'(issue_record[lane*WINDOW_W+:WINDOW_W]);
+      issue_class[lane] = po_walk_queue[lane*QW+:CLASS_ID_W];
+      port = po_walk_queue[lane*QW+CLASS_ID_W+:PW];
+      entry = record_at(issue_slot[lane]);
+      fields = entry[PW+issue_class[lane]*CLASS_W+:CLASS_W];
+      issue_matches[lane] = entry[PW-1:0] == port &&
+          fields[`SBM_CLAIM_NAMED_LSB+:NAMED_W] == po_walk_named[lane*NAMED_W+:NAMED_W] &&
+          fields[`SBM_CLAIM_BEYOND_LSB+:BEYOND_W] == po_walk_beyond[lane*BEYOND_W+:BEYOND_W] &&
+          fields[`SBM_CLAIM_FIRST_LSB+:CW] == po_walk_first[lane*CW+:CW] &&
+          fields[SEQ_LSB+:SW] == po_walk_seq[lane*SW+:SW];
+
+      // an older claim on the queue whose class has not gone out
+      older_waiting[lane] = 1'b0;
+      for (int older = 0; older < WINDOW; older++) begin
+        logic [  PTR_W-1:0] slot;
+        logic [ENTRY_W-1:0] claim;
+        logic [CLASSES-1:0] wanted;
+        slot   = head_reg + PTR_W'(older);
+        claim  = record_at(slot);
+        wanted = wanted_of(claim);
+        if (older < issue_record[lane*WINDOW_W+:WINDOW_W] && claim[PW-1:0] == port &&
+            wanted[issue_class[lane]] && !slot_issued[slot][issue_class[lane]])
+          older_waiting[lane] = 1'b1;
+      end
+      if (issue_lane[lane])
+        issued_now[issue_record[lane*WINDOW_W+:WINDOW_W]][issue_class[lane]] = 1'b1;
+    end
+
+    // a record leaves with every wanted class issued
+    for (int record = 0; record < WINDOW; record++) begin
+      logic [PTR_W-1:0] slot;
+      slot = head_reg + PTR_W'(record);
+      left_unissued[record] = record < pop_count &&
+          (wanted_of(record_at(slot)) & ~slot_issued[slot] & ~issued_now[record]) != 0;
+    end
+
+    // the head has a class whose queue no lane holds
+    head_entry  = record_at(head_reg);
+    head_wanted = wanted_of(head_entry);
+    head_ready  = 1'b0;
+    for (int class_id = 0; class_id < CLASSES; class_id++) begin
+      logic on_lane;
+      on_lane = 1'b0;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (lane_used[lane] &&
+            walk_queue_reg[lane*QW+:QW] == {head_entry[PW-1:0], CLASS_ID_W'(class_id)})
+          on_lane = 1'b1;
+      end
+      if (count_reg != 0 && head_wanted[class_id] && !slot_issued[head_reg][class_id] && !on_lane)
+        head_ready = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int slot = 0; slot < CLAIM_DEPTH; slot++) slot_issued[slot] <= '0;
+    end else begin
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (issue_lane[lane]) slot_issued[issue_slot[lane]][issue_class[lane]] <= 1'b1;
+      end
+      for (int pipe = 0; pipe < `SBM_PIPES; pipe++) begin
+        if (adm_claim_valid[pipe]) slot_issued[push_at[pipe]] <= '0;
+      end
+    end
+  end
+
+  a_pop_in_window :
+  assert property (pop_count <= count_reg && pop_count <= WINDOW);
+  a_pop_all_issued :
+  assert property (left_unissued == 0);
+
+  // the head issues whenever it can, which the eviction deadline rests on
+  a_head_progress :
+  assert property (head_ready && !(&lane_used) |-> issued_now[0] != 0);
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_issue
+    a_issue_in_window :
+    assert property (issue_lane[lane] |-> issue_record[lane*WINDOW_W+:WINDOW_W] < count_reg);
+    a_issue_from_record :
+    assert property (issue_lane[lane] |-> issue_matches[lane]);
+    a_issue_once :
+    assert property (issue_lane[lane] |-> !slot_issued[issue_slot[lane]][issue_class[lane]]);
+    a_claim_order :
+    assert property (issue_lane[lane] |-> !older_waiting[lane])
+    else
+      $error(
+          "lane %0d issued queue %0d while an older claim on it waits",
+          lane,
+          $sampled(
+              po_walk_queue[lane*QW+:QW]
+          )
+      );
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_other
+      a_issues_apart :
+      assert property (issue_lane[lane] && issue_lane[other] |->
+          po_walk_queue[lane*QW+:QW] != po_walk_queue[other*QW+:QW]);
+    end
+  end
 
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // walk commands
@@ -212,27 +370,14 @@ module sbm_pushout_checker #(
   end
 
   // Eviction deadline. Each record slot counts the cycles since its push, and
-  // a lane takes the count of the head record when a class is issued to it,
-  // so every walk of a record ends within the window of the record's push.
-  localparam int CLAIM_DEPTH = 32;
+  // a lane takes the count of the record whose class is issued to it, so
+  // every walk of a record ends within the window of the record's push.
   localparam int unsigned EVICT_WINDOW = `SBM_EVICT_WINDOW(NUM_CELLS);
 
   logic [CLAIM_DEPTH-1:0] slot_live;
   int unsigned slot_age[CLAIM_DEPTH];
   logic [LANES-1:0] lane_live;
   int unsigned lane_age[LANES];
-  logic [LANES-1:0] issue_lane;
-  logic [4:0] push_at[`SBM_PIPES];
-
-  always_comb begin
-    logic [4:0] offset;
-    issue_lane = po_walk_valid & ~command_reg;
-    offset = '0;
-    for (int pipe = 0; pipe < `SBM_PIPES; pipe++) begin
-      push_at[pipe] = tail_reg + offset;
-      offset = offset + 5'(adm_claim_valid[pipe]);
-    end
-  end
 
   // ages saturate rather than wrap
   function automatic int unsigned older(int unsigned age);
@@ -250,14 +395,16 @@ module sbm_pushout_checker #(
       for (int lane = 0; lane < LANES; lane++) begin
         if (issue_lane[lane]) begin
           lane_live[lane] <= 1'b1;
-          lane_age[lane]  <= older(slot_age[head_reg]);
+          lane_age[lane]  <= older(slot_age[issue_slot[lane]]);
         end else if (lm_walk_done[lane]) begin
           lane_live[lane] <= 1'b0;
         end else if (lane_live[lane]) begin
           lane_age[lane] <= older(lane_age[lane]);
         end
       end
-      if (entry_pop) slot_live[head_reg] <= 1'b0;
+      for (int record = 0; record < WINDOW; record++) begin
+        if (record < pop_count) slot_live[head_reg+PTR_W'(record)] <= 1'b0;
+      end
       for (int pipe = 0; pipe < `SBM_PIPES; pipe++) begin
         if (adm_claim_valid[pipe]) begin
           slot_live[push_at[pipe]] <= 1'b1;

@@ -1322,6 +1322,7 @@ module tb #(
 
   `include "sbm_tb_tests.svh"
   `include "sbm_tb_lane_tests.svh"
+  `include "sbm_tb_dispatch_tests.svh"
 
   initial begin
     s_desc_valid = 0;
@@ -1355,6 +1356,7 @@ module tb #(
     apply_reset(8);
     wait_initialization();
     if (is_lane_test(test_name)) run_lane_test(test_name);
+    else if (is_dispatch_test(test_name)) run_dispatch_test(test_name);
     else run_test(test_name);
     model_finish();
     print_statistics();
