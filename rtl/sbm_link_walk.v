@@ -174,31 +174,42 @@ module sbm_link_walk #(
   wire newest_spliced = newest_tail_reg && snoop_hit;
 
   // record source: tail and head registers, else the ram
-  wire load_tail = (load_addr_reg == tail_cell);
-  wire load_head = (load_addr_reg == head_cell);
+  wire waiting = (state_reg == STATE_WAIT);
+  wire [CELL_W-1:0] load_addr = (waiting && search_reg) ? tail_cell : load_addr_reg;
+  wire load_tail = (load_addr == tail_cell);
+  wire load_head = (load_addr == head_cell);
   wire load_ram = !load_tail && !load_head;
   wire [REC_W-1:0] load_register_raw = load_tail ? tail_record : head_record;
   reg [REC_W-1:0] load_register;
 
   always @* begin
     load_register = load_register_raw;
-    if (snoop_hit && (snoop_old_tail == load_addr_reg))
-      load_register[NEXT_LSB+:CELL_W] = snoop_cell;
+    if (snoop_hit && (snoop_old_tail == load_addr)) load_register[NEXT_LSB+:CELL_W] = snoop_cell;
   end
 
-  wire load_done_now = (state_reg == STATE_LOAD) && !load_ram;
   wire load_done_ram = (state_reg == STATE_LOAD_WAIT);
-  wire load_done = load_done_now || load_done_ram;
   wire [REC_W-1:0] loaded = load_done_ram ? record_data : load_register;
   wire [SEQ_W-1:0] seq_gap = seq_reg - loaded[SEQ_LSB+:SEQ_W];
   wire loaded_older = (seq_gap != {SEQ_W{1'b0}}) && !seq_gap[SEQ_W-1];
   wire [SEQ_W-1:0] spliced_gap = splice_seq - seq_reg;
 
+  // every packet older than the claim is spliced and no start is in flight
+  wire settled = !detach_busy && present && !spliced_gap[SEQ_W-1];
+
+  // A record in the registers starts the walk in the settled cycle. A search
+  // whose tail is newer than the claim goes on from the load state.
+  wire wait_start = waiting && settled && !load_ram && (!search_reg || loaded_older);
+  wire load_done_now = ((state_reg == STATE_LOAD) && !load_ram) || wait_start;
+  wire load_done = load_done_now || load_done_ram;
+
   // packet under eviction
   wire [CELL_W-1:0] cur_last = cur_record_reg[LAST_LSB+:CELL_W];
   wire [CELLS_W-1:0] cur_cells = length_cells(cur_record_reg[LENGTH_LSB+:LEN_W]);
   wire cur_is_head = (cur_cell_reg == head_cell);
-  wire run_take = (state_reg == STATE_RUN) && run_ready;
+
+  // an interior run goes out in the cycle its entry arrives
+  wire ahead_out = (state_reg == STATE_NEXT) && (ahead_reg == AHEAD_READ);
+  wire run_take = ((state_reg == STATE_RUN) || ahead_out) && run_ready;
 
   // the run after the presented one, when it is interior
   wire ahead_want = ((state_reg == STATE_RUN) || (state_reg == STATE_NEXT)) && !run_last_reg &&
@@ -234,7 +245,7 @@ module sbm_link_walk #(
   // first run of a packet, from its record
   wire start_packet = (load_done && !(search_reg && !loaded_older)) ||
       (resolve_now && resolve_more);
-  wire [CELL_W-1:0] start_cell = load_done ? load_addr_reg : below_cell;
+  wire [CELL_W-1:0] start_cell = load_done ? load_addr : below_cell;
   wire [REC_W-1:0] start_record = load_done ? loaded : below_record;
   wire start_single = (start_cell == start_record[LAST_LSB+:CELL_W]);
 
@@ -278,10 +289,9 @@ module sbm_link_walk #(
         end
       end
 
-      // every packet older than the claim is spliced and no start is in flight
       STATE_WAIT: begin
-        if (!detach_busy && present && !spliced_gap[SEQ_W-1]) begin
-          load_addr_next = search_reg ? tail_cell : load_addr_reg;
+        if (settled) begin
+          load_addr_next = load_addr;
           state_next = STATE_LOAD;
         end
       end
@@ -327,7 +337,18 @@ module sbm_link_walk #(
       ahead_count_next = link_data[RUN_COUNT_LSB+:COUNT_W];
       ahead_link_next  = link_data[RUN_NEXT_LSB+:CELL_W];
     end
-    if (ahead_ready && (((state_next == STATE_NEXT) && run_take) || (state_reg == STATE_NEXT))) begin
+    if (ahead_out && run_take) begin
+      ahead_next = AHEAD_NONE;
+      if (ahead_link == cur_last) begin
+        run_cell_next  = cur_last;
+        run_count_next = cur_record_reg[LAST_COUNT_LSB+:COUNT_W];
+        run_last_next  = 1'b1;
+        state_next     = STATE_RUN;
+      end else begin
+        run_link_next = ahead_link;
+      end
+    end else if (ahead_ready && (((state_next == STATE_NEXT) && run_take) ||
+        (state_reg == STATE_NEXT))) begin
       run_cell_next  = run_link_reg;
       run_count_next = ahead_count;
       run_link_next  = ahead_link;
@@ -366,7 +387,7 @@ module sbm_link_walk #(
       if (load_done) begin
         newest_next_next = loaded[NEXT_LSB+:CELL_W];
         newest_tail_next = load_done_now && load_tail &&
-            !(snoop_hit && (snoop_old_tail == load_addr_reg));
+            !(snoop_hit && (snoop_old_tail == load_addr));
       end
       cur_cell_next = start_cell;
       cur_record_next = start_record;
@@ -446,8 +467,8 @@ module sbm_link_walk #(
   assign link_request = ahead_want;
   assign link_addr = run_link_reg;
 
-  assign run_valid = (state_reg == STATE_RUN);
-  assign run = {run_count_reg, run_cell_reg};
+  assign run_valid = (state_reg == STATE_RUN) || ahead_out;
+  assign run = ahead_out ? {ahead_count, run_link_reg} : {run_count_reg, run_cell_reg};
 
   assign packet_valid = (state_reg == STATE_PACKET);
   assign packet_cell = cur_cell_reg;

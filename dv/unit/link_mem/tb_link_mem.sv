@@ -1504,10 +1504,12 @@ module tb_link_mem;
     end
 
     // eight starts at once: the heads advance side by side, the claimed queues then walk;
-    // the unclaimed ones are offered again within three cycles
+    // the unclaimed ones are offered again one cycle after their bank's last read
     begin
       int middle[8];
       int hidden;
+      int bank_heads[int];
+      int crowded;
       for (int port = 0; port < 8; port++) begin
         ids.delete();
         for (int i = 0; i < 3; i++) send(port * 8 + 2, 1);
@@ -1531,12 +1533,21 @@ module tb_link_mem;
       record_first_pipe[0] = decide_first;
       record_seq_pipe[0] = decide_seq;
       step(1);
+      crowded = 0;
+      for (int port = 0; port < 8; port++) begin
+        automatic int bank = (packet_cells[middle[port]][0] >> 2) % BANKS;
+        bank_heads[bank] = bank_heads.exists(bank) ? bank_heads[bank] + 1 : 1;
+        if (bank_heads[bank] > crowded) crowded = bank_heads[bank];
+      end
       hidden = 0;
       while (hidden < 8 && (lm_head_valid & 64'h0404_0404) != 64'h0404_0404) begin
         step(1);
         hidden++;
       end
-      check(hidden <= 3, $sformatf("eight head advances took %0d cycles", hidden + 1));
+      check(hidden <= crowded + 1, $sformatf(
+            "eight head advances took %0d cycles with up to %0d next records in one bank",
+            hidden + 1,
+            crowded));
       settle(2000);
       for (int port = 0; port < 8; port++) begin
         check(queue_order[port*8+2].size() == (port >= 4 ? 1 : 2), $sformatf(
