@@ -86,9 +86,9 @@ module sbm_csr #(
   reg [STEP_W-1:0] malformed_step_reg;
 
   // The read mux and the write checks are registered in the setup phase, and the access phase
-  // only selects flops. APB holds address and write data stable across both phases.
+  // only selects flops. APB holds address and write data stable across both phases. The
+  // capacity compare of a reservation write is left to the access phase, on the registered sum.
   reg refused_reg;
-  reg resv_refused_reg;
   reg write_resv_reg;
   reg write_alpha_reg;
   reg write_irq_enable_reg;
@@ -149,10 +149,8 @@ module sbm_csr #(
   // write checks
   wire [TOTAL_W-1:0] resv_total_next = resv_total_reg - {{TOTAL_W - RESV_W{1'b0}}, resv_old} +
       {{TOTAL_W - RESV_W{1'b0}}, resv_new};
-  wire resv_over = resv_total_next > RESV_LIMIT;
   wire alpha_bad = $signed(alpha_new) > `SBM_ALPHA_MAX || $signed(alpha_new) < `SBM_ALPHA_MIN;
-  wire write_refused = !mapped || hit_read_only || (hit_resv && resv_over) ||
-      (hit_alpha && alpha_bad);
+  wire write_refused = !mapped || hit_read_only || (hit_alpha && alpha_bad);
   wire refused = s_apb_pwrite ? write_refused : !mapped;
 
   wire [VALUE_W-1:0] write_value = hit_resv ? resv_new :
@@ -187,7 +185,6 @@ module sbm_csr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       refused_reg          <= 1'b0;
-      resv_refused_reg     <= 1'b0;
       write_resv_reg       <= 1'b0;
       write_alpha_reg      <= 1'b0;
       write_irq_enable_reg <= 1'b0;
@@ -199,8 +196,7 @@ module sbm_csr #(
       read_data_reg        <= {DATA_W{1'b0}};
     end else begin
       refused_reg          <= setup && refused;
-      resv_refused_reg     <= setup && s_apb_pwrite && hit_resv && resv_over;
-      write_resv_reg       <= setup && s_apb_pwrite && hit_resv && !resv_over;
+      write_resv_reg       <= setup && s_apb_pwrite && hit_resv;
       write_alpha_reg      <= setup && s_apb_pwrite && hit_alpha && !alpha_bad;
       write_irq_enable_reg <= setup && s_apb_pwrite && hit_irq_enable;
       write_err_status_reg <= setup && s_apb_pwrite && hit_err_status;
@@ -224,14 +220,16 @@ module sbm_csr #(
   end
 
   // register updates in the access phase
-  wire access_resv = access && write_resv_reg;
+  wire resv_over = resv_total_next_reg > RESV_LIMIT;
+  wire resv_refused = write_resv_reg && resv_over;
+  wire access_resv = access && write_resv_reg && !resv_over;
   wire access_alpha = access && write_alpha_reg;
   wire [ERR_W-1:0] err_clear = (access && write_err_status_reg) ? write_value_reg[ERR_W-1:0] :
       {ERR_W{1'b0}};
   wire [ERR_W-1:0] err_set;
   assign err_set[`SBM_ERR_MALFORMED] = malformed_step_reg != {STEP_W{1'b0}};
-  assign err_set[`SBM_ERR_RESV] = access && resv_refused_reg;
-  assign err_set[`SBM_ERR_APB] = access && refused_reg && !resv_refused_reg;
+  assign err_set[`SBM_ERR_RESV] = access && resv_refused;
+  assign err_set[`SBM_ERR_APB] = access && refused_reg && !resv_refused;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -258,7 +256,7 @@ module sbm_csr #(
 
   // outputs
   assign s_apb_pready = 1'b1;
-  assign s_apb_pslverr = access && refused_reg;
+  assign s_apb_pslverr = access && (refused_reg || resv_refused);
   assign s_apb_prdata = (access && !s_apb_pwrite) ?
       (stats_select_reg ? stats_read_data : read_data_reg) : {DATA_W{1'b0}};
   assign irq = |(err_status_reg & irq_enable_reg);
