@@ -272,3 +272,8 @@ int sbm_ideal_count(int which) {
   if (which < 0 || which >= COUNTS) return 0;
   return ideal->counts[which];
 }
+
+int sbm_ideal_queue_len(int queue) {
+  if (!ideal || queue < 0 || queue >= QUEUES) return 0;
+  return ideal->len[queue];
+}

@@ -30,6 +30,9 @@ const char *sbm_ideal_error(void);
 
 int sbm_ideal_count(int which);
 
+/* cells queued in port * 8 + class */
+int sbm_ideal_queue_len(int queue);
+
 /* sbm_ideal_count selectors */
 #define SBM_IDEAL_ARRIVALS         0
 #define SBM_IDEAL_ADMITTED_CELLS   1

@@ -1,4 +1,4 @@
-# target measurements, a missed target is reported and does not fail the run
+# target measurements, a missed target is reported and a void one fails the run
 
 TARGET_LIST := dv/tests/targets.tsv
 TARGET_BUILD = $(BUILD)/targets
