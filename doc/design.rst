@@ -367,7 +367,11 @@ Each of the nine free sources has a two-entry buffer, so its ready comes from
 a register. The buffer heads are taken in rotating order. The first head of a
 bank wins it, and later heads join only when they name the same chunk. A head
 for a bank whose pop is in its operation stage joins only when it names the
-popped chunk, and its cells then leave with the pop.
+popped chunk, and its cells then leave with the pop. A pop is not issued to a
+bank that a run in the buffer of the source ranking first two cycles later
+names, because the pop would reach its operation stage in that cycle. A run
+that ranks first and has been buffered for two cycles is therefore always
+taken.
 
 Pops feed a ready buffer of 32 chunks with their masks. The banks form four
 groups of four, and each group pops at most one bank per cycle in rotating
@@ -402,10 +406,10 @@ Case                                            Cells per cycle
 =============================================== ============================
 Allocation, a queue per pipe                    8.00
 Allocation, one queue on every pipe             8.00
-Frees of whole chunks from nine sources         26.6
+Frees of whole chunks from nine sources         27.2
 Allocation with one free cell in every chunk    4.00
 Sustained, whole-chunk frees                    8.00 allocated, 8.00 freed
-Sustained, random runs freed                    8.00 allocated, 8.02 freed
+Sustained, random runs freed                    8.00 allocated, 8.00 freed
 =============================================== ============================
 
 Frees fall short of 36 cells per cycle when runs of different chunks meet in
@@ -518,11 +522,28 @@ packets are evicted first, then whole packets below them until the beyond
 cells are covered. The span ends above the packet below it, and a single
 unlink joins that packet to the one above the span.
 
+A walk takes its command in one cycle and checks its queue in the next. When
+the record it starts from is in the head or tail registers, the first run
+goes out in the cycle after that check. A record in the RAM adds a request
+cycle and a data cycle, and a search passes over a record in one cycle from
+the registers or two from the RAM. A packet takes one cycle for each run from
+its record and one for its end, in which the packet below starts if its
+record has come in. An interior run goes out in the cycle its link entry
+arrives, and the entry of the next interior run is requested in the
+following cycle, so the first interior run adds one cycle and every later one
+two. With every grant at once, a one-run packet takes two cycles and a packet
+of four runs six, and a walk of one one-run packet takes its next command
+five cycles after the last.
+
 Unlinks are applied one a cycle, because each pushes up to two records and
 the write queues have room for one unlink. A walker whose successor record
 is read from the RAM unlinks in the cycle after that read, and only one such
 read is granted in a cycle, never in a cycle with an unlink. Walkers whose
 successor lies in the head or tail registers take turns in the other cycles.
+When both kinds wait, a turn flag lets one successor read and one of these
+unlinks go alternately. A successor read that has the turn holds the unlinks
+back until the record banks grant it, and the reads rotate among the walkers
+with the chosen read kept until its grant.
 
 Banks
 ^^^^^
@@ -650,15 +671,41 @@ Signal                       Dir     Width         Meaning
 ``fc_po_free_ready``         >po     1
 ============================ ======= ============= ==================================
 
-Claim records enter a 32-entry FIFO, up to four per cycle in pipe order. A
-record is pushed four cycles after its descriptor's handshake and
-``s_desc_ready`` is registered from ``po_claim_afull``, so the flag leaves
-room for six cycles of four records. The dispatcher takes the classes of
-the head record from the lowest up and gives each class with named packets or
-beyond cells to a free lane as one walk, at most one a cycle. A class whose
-queue is under a walk of another lane waits, so the claims of one queue are
-served in decision order while up to four queues are walked at once. The
-record leaves the FIFO in the cycle its last class is issued.
+Claim records enter a 32-entry FIFO (``SBM_CLAIM_DEPTH``), up to four per
+cycle in pipe order. A record is pushed four cycles after its descriptor's
+handshake and ``s_desc_ready`` is registered from ``po_claim_afull``, so the
+flag leaves room for six cycles of four records.
+
+The dispatcher reads the four oldest records (``SBM_CLAIM_WINDOW``), as many
+as one decision cycle can push, and gives walks to as many free lanes as it
+can in one cycle. Each class with named packets or beyond cells is one walk
+on one lane. Older records go first, and within a record the lower class. A
+class waits while its queue is under a walk on a lane, and while an older
+record of the window has the same queue still to issue, also when that one
+issues in the same cycle. The claims of one queue are therefore served in
+decision order while up to four queues are walked at once. A deeper window
+would help only while an older record waits for its queue, for a wider read
+of the FIFO and more port compares.
+
+A record takes only the free lanes that the classes still waiting in the
+records ahead of it leave over, so a later record never holds the lane that
+an older class needs once its queue is released (see Eviction deadline). A
+free lane can stay idle for that while an older class waits for its queue.
+The picks of a record are ranked from the number of classes waiting ahead of
+it and the free lanes in lane order, so each free lane takes the pick of its
+own rank and no record waits for the choice of another. Each window record
+keeps a bit per class issued. Every FIFO entry keeps its wanted classes
+beside the record, and the head is also kept one-hot, so the window is read
+without an adder or a binary mux ahead of the pick. The leading records whose
+wanted classes have all issued leave the FIFO together, up to four in a
+cycle, and a record behind the head can have classes under way before the
+head leaves.
+
+The link memory takes the commands of several lanes in one cycle, because
+every lane has its own walker and ready, so walks issued together start
+together. Their unlinks are applied one a cycle, so walks that end together
+free their lanes over several cycles and the next claims of their queues
+start a cycle or more apart.
 
 Each lane keeps its own named and beyond counts, registers its event and
 report one cycle after its ``lm_evict_packet_valid`` and drives them on its
@@ -679,13 +726,18 @@ of these, and the push-out checker holds every record to it, counting the
 age of each FIFO entry and handing it to the lane that takes each class.
 
 The bound treats the walks as if they ran one after another. Until a record
-leaves the FIFO the lanes hold walks of that record and of records ahead of
-it only. If none is on a lane, every lane is free and no class of the head
-record is blocked, so the dispatcher issues in that cycle. Every cycle up to
-the record's last unlink therefore issues such a walk or has one on a lane,
-and the wait is at most the sum, over these walks, of an issue cycle and the
-walk's time on its lane. Claims that all fall on one queue do run their
-walks one after another.
+leaves the FIFO the lanes can also hold walks of the records behind it in the
+window. Such a record takes a lane only while more lanes are free than the
+classes still waiting in the records ahead of it, and from the first time it
+does, the free lanes never fall below the classes still waiting in the record
+and the records ahead of it. If no walk of the record or of records ahead of
+it is on a lane, no class of the head record is blocked and a lane is free,
+so the dispatcher issues a class of the head record in that cycle. Every
+cycle up to the record's last unlink therefore issues such a walk or has one
+on a lane, and the wait is at most the sum, over these walks, of an issue
+cycle and the walk's time on its lane. The walks of later records do not
+enter the sum. Claims that all fall on one queue do run their walks one
+after another.
 
 The walks counted are those of the record and the records ahead of it, and
 the four walks that may be on the lanes for records already gone. The
@@ -756,22 +808,23 @@ every size. It would go if the tracker kept, for each queue, the first cell
 of the newest packet that leaves the bottom of its list, and the claim
 carried it, so that a walk with beyond cells only started there.
 
-Two waits in the sum have no bound in this build, and the figures above use
-the values they would have after the change named for each.
+Two of the terms come from turn rules in the link memory and the free-cell
+manager.
 
-* The successor read ``U``. It goes out only in a cycle with no unlink, and
-  the unlinks of walkers whose successor is in the registers always come
-  first, so it can wait as long as other lanes keep unlinking. A turn flag
-  that lets the read and those unlinks alternate, as the walkers and the head
-  advances do in a record bank, bounds it. Up to four reads and unlinks then
-  go first, each within ``R + 6 + 3`` cycles, so ``U = 4 x 65 = 260``.
-* The free port ``M``. A free head in the free-cell manager that names a
-  bank whose pop of another chunk is in its operation stage waits, even in
-  the cycle in which it ranks first, so it can wait as long as that bank is
-  popped. Holding back a pop of a bank for the cycle in which the head that
-  ranks first names another chunk of it bounds the wait by the nine-source
-  rotation, so ``M = 10``. The free-cell checker holds every run to 64
-  cycles for this wait, which is a checked limit and not a derived one.
+* The successor read ``U``. Successor reads take turns with the unlinks of
+  walkers whose successor is in the registers, and the reads rotate among
+  the walkers. A waiting walker's unlink then comes after at most four
+  successor reads and four such unlinks, its own included, and each pair of
+  a read and an unlink takes at most ``R + 6 + 3`` cycles, so
+  ``U = 4 x 65 = 260``. The link memory checker
+  holds every waiting walker to ``U`` and every successor read to the eighth
+  read or unlink after it starts to wait.
+* The free port ``M``. Every source of the free-cell manager ranks first
+  once in nine cycles, and a run that has been in its buffer for two cycles
+  is taken when its source ranks first. A buffer that holds a run therefore
+  has one taken within ``M = 10`` cycles, and a run waiting behind another is
+  taken within ten cycles of it. The free-cell checker holds every buffer to
+  ``M``.
 
 Dequeue unit
 ~~~~~~~~~~~~
@@ -805,9 +858,6 @@ Not built
 
 The following parts of the architecture are not in this build.
 
-* Issue of several walks in one cycle. The dispatcher starts at most one
-  walk a cycle, so four walks started for the four claims of one cycle run a
-  cycle or more apart and their events rarely fall in one cycle.
 * Packet-spanning runs and the reading of two runs a cycle by one lane. A
   lane evicts at most one packet at a time, so a hot queue of one-cell
   packets is evicted far below the rate of one arrival a pipe and a cycle.

@@ -71,23 +71,25 @@ First review
        queues.
      - high
      - Four walks on four queues. Built: four lanes, each with its own walker
-       and record reads in the link memory. The dispatcher starts one walk a
-       cycle and keeps the claims of one queue in decision order.
-     - ``lanes_random``, ``reset_lanes``, ``walk_meets_dequeue``, unit
-       ``tb_link_mem`` (four claims in one cycle), formal ``link_mem``;
-       ``four_queue_claims`` fails (listed in the known issues)
+       and record reads in the link memory. The dispatcher starts up to four
+       walks a cycle from the four oldest claim records and keeps the claims
+       of one queue in decision order.
+     - ``four_queue_claims``, ``claims_order_mixed``, ``dispatch_reset``,
+       ``lanes_random``, ``walk_meets_dequeue``, unit ``tb_link_mem`` (four
+       claims in one cycle), formal ``link_mem``; ``reset_lanes`` fails
+       (listed in the known issues)
    * - DR-7
      - Two event lanes cannot report four evicted packets per cycle.
      - high
-     - Four event lanes at the ports, one per walker. Four events in one
-       cycle are reached in the link memory's unit testbench, and at the top
-       level in ``walk_meets_dequeue`` (12 cycles) and
-       ``target_fragmentation_short`` (2), whose walks differ in length.
-       Walks start a cycle apart, so four alike claims never give four
-       events in one cycle.
-     - unit ``tb_link_mem``, ``walk_meets_dequeue`` and the cover point
-       ``evict_four_lanes``; ``four_queue_claims`` fails (listed in the
-       known issues)
+     - Four event lanes at the ports, one per walker. The four claims of one
+       cycle start their walks together, so alike walks on four queues give
+       four events in one cycle (``four_queue_claims``, two such cycles), and
+       so do walks of different lengths (``lanes_random``,
+       ``walk_meets_dequeue``). Unlinks are applied one a cycle, so walks that
+       end together start their next claims a cycle or more apart.
+     - ``four_queue_claims``, ``lanes_random``, unit ``tb_link_mem``,
+       ``walk_meets_dequeue`` and the cover point ``evict_four_lanes``;
+       ``reset_lanes`` fails (listed in the known issues)
    * - DR-8
      - Four dependent decisions with an 8-way maximum take about 40 ns.
      - high
@@ -107,7 +109,7 @@ First review
        against 32.
      - medium
      - 16 banks of 1R1W storage, frees by run piece, eight allocations and
-       sixteen frees per cycle (measured 8.00 and 26.6 cells per cycle in the
+       sixteen frees per cycle (measured 8.00 and 27.2 cells per cycle in the
        unit testbench).
      - unit ``tb_free_cells``
 

@@ -360,10 +360,8 @@ cycles ``v + 1`` to ``v + EVICT_WINDOW``, where ``EVICT_WINDOW = 608336 +
 at 8,192 and 243,874,256 at 65,536. The bound is a worst case over all
 traffic, derived in the design description. Most of it is the walk of a claim
 that takes only beyond-window cells from a queue, which reads the record of
-every packet committed to the queue after the claim. Two of the waits it
-counts, a walk's successor read and the free port of the push-out engine, are
-bounded only with the changes named there, so in this build the rule is a
-limit that every simulation run is checked against.
+every packet committed to the queue after the claim. Every simulation run is
+checked against it.
 
 Named packets were fully accounted for at the decision, so their events
 change nothing in the state. A packet evicted for the beyond part covers

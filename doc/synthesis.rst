@@ -151,7 +151,12 @@ All figures below were produced by one run of ``make synth`` (``JOBS=4``),
 with the address space of each run capped at 14,000 MB. Slack is timed with
 ideal clocks and wire loads by fan-out, before any repair. The synthesis
 tool's own estimate of the layout (wires, clock tree, port buffers) is given
-after the table.
+after the table. Three rows were measured again after their units changed, one
+unit at a time with the same cap: ``link_mem`` (faster walks) by
+``make synth-unit-link_mem``, ``pushout`` (several walks issued a cycle) by
+``make synth-unit-pushout`` and ``csr`` (reservation compare moved to the
+access cycle) by ``make synth-unit-csr``. The totals and the layout estimates
+below are those of the ``make synth`` run.
 
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 Unit            Worst slack  Total negative   Failing    Cells      Registers Area (um2)    Macros    Peak     Run time
@@ -160,12 +165,12 @@ Unit            Worst slack  Total negative   Failing    Cells      Registers Ar
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 ``occupancy``   -745         -2,359,141       13,357     875,402    88,325    109,112       0         3,276    325
 ``admit``       -10,587      -41,360,510      4,895      716,620    3,467     81,120        0         6,048    531
-``link_mem``    -601         -6,201,598       25,850     346,457    41,373    584,495       160       2,041    139
+``link_mem``    -604         -8,772,938       28,051     360,644    41,378    586,207       160       3,039    229
 ``free_cells``  -130         -534             10         31,603     4,427     17,408        48        250      17
 ``addr_tree``   446          0                0          15,222     3,885     2,216         0         139      4
 ``dequeue``     861          0                0          14,702     3,584     2,144         0         166      4
-``pushout``     172          0                0          90,589     21,145    13,751        0         512      27
-``csr``         -24          -24              1          2,026      308       279           0         86       1
+``pushout``     92           0                0          118,298    21,452    17,163        0         481      49
+``csr``         296          0                0          2,027      300       276           0         82       1
 ``stats``       317          0                0          34,047     6,236     4,198         0         195      5
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 
@@ -200,11 +205,12 @@ Unit           Start                                     End                    
 ``occupancy``  ``report_named_reg[2]``                   ``g_windows.g_queue[59].batch_count_reg[67]`` -598       47
 ``occupancy``  ``dec_window_pops[210]`` (port)           ``g_windows.g_queue[42].track_reg[7]``        -443              9,173
 ``occupancy``  ``resv_lag_reg[1]``                       ``port_unused_reg[75]``                       -59               9
-``link_mem``   ``g_walk[1].u_walk.queue_reg[4]``         ``u_queues.head_record_reg[200]``             -601       58     25,821
-``link_mem``   ``g_walk[1].u_walk.queue_reg[4]``         ``g_walk[1].u_walk.newest_next_reg[14]``      -68               29
+``link_mem``   ``g_walk[2].u_walk.queue_reg[0]``         ``u_queues.u_records.g_bank[0]``              -604       64     34,016
+                                                         ``.queue_record_reg[4][87]``
+``link_mem``   ``g_walk[2].u_walk.queue_reg[0]``         ``g_walk[*].u_walk`` registers                -566              472
 ``free_cells`` ``tr_alloc_queue[5]`` (port)              ``ready_head_reg[4]``                         -130       44     10
-``csr``        ``s_apb_paddr[2]`` (port)                 ``refused_reg``                               -24        40     1
-``pushout``    ``head_reg[1]``                           ``po_walk_first[9]`` (port)                   172        26     0
+``csr``        ``s_apb_paddr[4]`` (port)                 ``resv_total_next_reg[17]``                   296        36     0
+``pushout``    ``head_select_reg[3]``                    ``po_walk_seq[35]`` (port)                    92         35     0
 ``stats``      ``stat_queue_reg[11]``                    ``gen_queue[17].admit_count_reg[31]``         317        43     0
 ``addr_tree``  ``g_pipe[2].u_pipe.u_request_fifo``       ``g_pipe[2].u_pipe.u_request_fifo``           446        24     0
                ``.rd_ptr_reg[2]``                        ``.store_reg[11][0]``
@@ -214,8 +220,9 @@ Unit           Start                                     End                    
 
 The failing endpoints are counted by the parts in which their worst path
 starts and ends. The two register-to-window rows of ``occupancy`` are one such
-group, and the second ``link_mem`` row counts the ends in walks 1, 2 and 3
-(12, 9 and 8). The ten worst paths of each unit in full are in
+group. The first ``link_mem`` row counts the ends in the head and record
+banks reached from walks 2 and 0 (33,215 and 801), and the second the ends in
+the four walks reached from walk 2 (46, 319, 54 and 53). The ten worst paths of each unit in full are in
 ``build/synth/UNIT/paths.rpt``,
 and the worst path between each pair of its parts in
 ``build/synth/UNIT/units.rpt``.
@@ -223,9 +230,8 @@ and the worst path between each pair of its parts in
 Timing is not met
 -----------------
 
-The clock of 2,500 ps is missed in five units, and by far only on the decision
-loop. No RTL was changed for these figures. The changes below would pipeline
-the failing paths.
+The clock of 2,500 ps is missed in four units, and by far only on the
+decision loop. The changes below would pipeline the failing paths.
 
 ``admit``, the decision loop (-10,587 ps)
    The path enters at the window cell counts of ``occupancy`` and runs through
@@ -253,20 +259,24 @@ the failing paths.
    decision. In the block these are the end of the decision loop in
    ``admit``, so that group is part of the loop's path and is mended with it.
 
-``link_mem``, unlink of an evicted span (-601 ps)
-   The path starts at a walk's queue number and ends at a head record, which
-   is the unlink of an evicted span. The queue number passes the arbiter of
+``link_mem``, unlink of an evicted span (-604 ps)
+   The path starts at a walk's queue number and ends at a head record or at
+   the write queue of a record bank, which is the unlink of an evicted span. The queue number passes the arbiter of
    the four walks, reads that queue's head cell and record out of 64, the
    predecessor is compared with the head, and the new head record is written
    back to one of the 64 head records (58 levels). Registering the granted unlink request with the
    head and tail it reads, one cycle before the update, would cut the path
-   between the read and the write.
+   between the read and the write. Since a walk starts from the head or tail
+   registers in its queue check, the walks' own paths from the queue number
+   through those registers miss too (-566 ps, against -68 ps before).
 
-``csr``, register access (-24 ps)
-   The APB address is a port of the block, so this path is timed as it stands
-   in the block. It decodes the address into the refusal flag in the access
-   cycle (40 levels). The address is stable from the setup cycle on, so the
-   decode can be registered in the setup cycle and read in the access cycle.
+``csr`` met the clock once the compare of a reservation write with the buffer
+size moved to the access cycle, from the sum registered in the setup cycle
+(-24 ps before, +296 ps after). The tracked lists and named batches of
+``occupancy`` were pipelined in a trial: its register paths then met the clock
+or missed by 91 ps, but the unit's worst slack fell to -823 ps, with twice
+the failing endpoints on the paths from the decision's pop counts, so the
+change was not kept.
 
 ``free_cells``, ready list (-130 ps)
    The queue number of an allocation request enters at the port and reaches

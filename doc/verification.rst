@@ -206,6 +206,28 @@ Test                         What it covers
                              packets commit behind it and are pushed out or dequeued, so the
                              tail takes the head's commit number. The head must then start
                              as the oldest packet.
+``claims_order_mixed``       Bursts of four arrivals a cycle against victim ports whose packets
+                             hold one to seven cells in an irregular order, so that records of
+                             one cycle and of consecutive cycles claim the same queue next to
+                             claims on other queues and ports. In directed cycles the older
+                             records of a cycle name the window of a queue and a younger one
+                             claims beyond it. A walk that starts from the packets of another
+                             claim evicts a different set of packets, which the model rejects.
+                             The run counts records per cycle, repeated queues, beyond-window
+                             claims and events per cycle, and fails when a case is not reached.
+``shared_chunk_eviction``    One-cell packets of queue 8 that share chunks. Claims evict the
+                             newest one to three of them and keep the older ones, which are
+                             read back and whose cells then go to new packets of the same
+                             queue. The head is requested from four cycles before to eight
+                             after a claim on the packets above it, so it is read while their
+                             walk runs. Two records of one cycle name the window and claim
+                             beyond it, above three one-cell packets that stay.
+``dispatch_reset``           Reset while claims of three or more verdict cycles are unevicted,
+                             one queue has claims of two or more of them and all four lanes
+                             carried an event in the last 16 cycles. The same queues then take
+                             the same packets again and must stay full for ``START_WINDOW``
+                             cycles without an event, with the occupancy and push-out
+                             registers matching, before claims on them follow.
 ============================ ===================================================================
 
 Corner cases of the requirements
@@ -230,6 +252,10 @@ Reset with a full buffer and evictions in flight         ``reset_full``, ``reset
                                                          ``reset_lanes``
 Access in the first cycle after each reset               ``reset_full``, ``csr_registers``
 Random initial state                                     ``random_init_*``
+Named and beyond claims of one queue in one cycle        ``claims_order_mixed``,
+                                                         ``shared_chunk_eviction``
+Eviction that leaves older packets of its chunk          ``shared_chunk_eviction``
+Reset with claim records of several cycles waiting       ``dispatch_reset``
 ======================================================== ===============================
 
 Targets
@@ -237,7 +263,9 @@ Targets
 
 The runs of ``dv/tests/targets.tsv`` measure the requirements' targets and
 print one ``TARGET`` line each. A missed target is reported, not failed. A
-short run of each is also in ``make test``.
+figure whose set-up did not hold, for example a buffer that never filled, is
+void. Its line reads ``missed, void:`` with the reason, and the run fails. A
+short run of each target is also in ``make test``.
 
 =============================== ===================================================================
 Target                          Measurement
@@ -248,20 +276,60 @@ Ingress ready (target 1)        129-byte packets on all four pipes at full load,
                                 the free count reaches zero and a push-out is seen, summed over
                                 rounds to 500,000 cycles at 1,024 cells and 1,000,000 at 65,536
                                 cells (``target_ingress_full``).
-Fragmentation (target 2)        Bursts of 100 to 400 cycles at full load on all pipes to one port,
-                                gaps of 30 to 150 cycles, dequeue requests at 70 %. The burst port
-                                is uniform, skewed (half to port 0) or Zipfian (weight 1/k). An
-                                arrival counts when it is dropped or pushed out while the model's
-                                free cells covered it, the metric of "OBM: Optimal Shared Packet
-                                Buffer Management in Switches" (Evaluation).
+Fragmentation (target 2)        The buffer is first filled at full load with no dequeue requests.
+                                Bursts of 100 to 400 cycles at full load on all pipes to one port
+                                follow, with gaps of 30 to 150 cycles and dequeue requests at 2 %
+                                on every port. That rate is below the bursts' arrival rate, so the
+                                buffer stays full at 1,024 and at 65,536 cells. The burst port is
+                                uniform, skewed (half to port 0) or Zipfian (weight 1/k). An arrival
+                                counts when it is dropped or pushed out while the model's free
+                                cells covered it, the metric of "OBM: Optimal Shared Packet Buffer
+                                Management in Switches" (Evaluation). The figure is void unless at
+                                least half of the measured arrivals found fewer than 72 cells free.
 Priority inversions (target 3)  Classes 0, 3 and 7 on skewed and Zipfian ports. The model's
                                 inversions over push-out verdicts. The share of beyond-window
                                 decisions is printed as well, with no limit stated.
 Verdict latency (target 4)      Checked on every verdict of every run.
-Throughput (target 5)           Cells delivered by the block against an ideal exact model
-                                (``dv/model/sbm_ideal.c``) fed with the same accepted descriptors
-                                and dequeue requests, with frees after ``READ_LATENCY``.
+Throughput (target 5)           Cells delivered by the block over one offered trace, against the
+                                ideal model on the same trace. The difference either way must be
+                                at most 1 % of the ideal model's cells.
 =============================== ===================================================================
+
+The ideal model (``dv/model/sbm_ideal.c``) applies the exact policy with the
+block's timing removed. An admitted packet is queued at once, a request is
+answered at once, and the packet's cells are free ``READ_LATENCY`` cycles
+later. The trace is drawn ahead of the block and does not depend on its
+state:
+
+* Each pipe offers descriptors at a set share of its 200 Gb/s, counting 20
+  bytes of preamble and gap a packet, with ports from the phase's profile and
+  uniform classes.
+* Each port offers requests at a set rate. The class is drawn among the
+  ideal model's non-empty queues of the port, as a work-conserving scheduler
+  of the ideal switch would choose it.
+
+The ideal model takes every descriptor and request in the cycle it is
+offered. Valid must stay high until the handshake, so a descriptor offered
+while its pipe still holds an earlier one that ready has not taken is lost
+to the block. It still goes to the ideal model. Requests wait in order for
+their port, so the block answers every request of the trace, some of them
+later than the ideal model. The figure is void if the two disagree on the
+number of requests or offered descriptors, or if the ideal model breaks an
+invariant. The trace has four phases of equal length:
+
+===== =========== ================= ========== =================================
+Phase Ports       Lengths           Arrivals   Requests (of a port's 100 Gb/s)
+===== =========== ================= ========== =================================
+0     Uniform     Mixed             100 %      75 %
+1     Skewed      1 to 9,216 bytes  100 %      75 %
+2     Zipfian     Mixed             100 %      30 %
+3     Uniform     Mixed             50 %       100 %
+===== =========== ================= ========== =================================
+
+The mixed lengths are 64 bytes (40 %), 129 bytes (15 %), 65 to 1,500 bytes
+(25 %) and 9,216 bytes (20 %). Request rates are set from the phase's mean
+packet on the wire (2,103 or 4,629 bytes). Write and dequeue beats are
+accepted in 90 % of cycles.
 
 Unit testbenches
 ----------------
@@ -331,7 +399,10 @@ Checker                            Main properties
                                    successor read per cycle, one read per record bank, record
                                    writes with room, head valid rules, unlinks apart from
                                    starts and head advances.
-``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, one new walk a cycle,
+``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, walks issued only
+                                   from the four oldest records and each class once, a class
+                                   never issued while an older record's class of its queue
+                                   waits, the head record issuing when no lane holds its walks,
                                    no two lanes on one queue, busy queues the OR of the lanes,
                                    one event per lane and cycle only after that lane's packet,
                                    reports equal to their events, beyond reports summing to the
@@ -475,35 +546,33 @@ Run                            Result      Note
 ``reset_full_65536``           Passes      Reset with 16 and 38 claimed packets not yet
                                            evicted. The buffer filled in about 21,000
                                            cycles.
-``hot_queue_129``              Fails       0.168 evicted packets per cycle, one lane on the
+``hot_queue_129``              Fails       0.183 evicted packets per cycle, one lane on the
                                            hot queue.
-``hot_queue_64``               Fails       0.102 evicted packets per cycle.
-``line_rate_64``               Fails       Every pipe ready in 16.98 % of 20,000 cycles.
-``four_queue_claims``          Fails       At most two eviction events in one cycle. The
-                                           four lanes walk queues 0, 8, 16 and 24 at once,
-                                           but lane k's events come k cycles after lane
-                                           0's (cycles 366 to 369, then every 11 cycles,
-                                           with 8-cell packets).
+``hot_queue_64``               Fails       0.113 evicted packets per cycle.
+``line_rate_64``               Fails       Every pipe ready in 19.80 % of 20,000 cycles.
+``four_queue_claims``          Passes      Four eviction events on four queues in one
+                                           cycle, in two cycles (one with 8-cell and one
+                                           with 1-cell packets).
 ``head_reuse``                 Passes      33 of 48 arrivals took a cell of the head, 15
                                            of them committed while the head was read.
 ``head_reuse_latency1``        Passes      Seed 2. 41 of 48 arrivals took a cell of the
                                            head, 20 of them committed while the head was
                                            read.
 ``start_claim_consecutive``    Passes      Each order of start and claim 30 times.
-``reset_lanes``                Fails       No cycle with events of all four victim queues
-                                           before the reset, in each of three rounds.
-                                           Claims on the four queues are in flight at
-                                           once, but their events are one cycle apart
-                                           (lane k in cycle 366 + k and every 11 cycles
-                                           after, in round 0), so a cycle carries events
-                                           of one queue.
+``reset_lanes``                Fails       Round 0 has events of all four victim queues
+                                           in cycle 364, with claims left on each. Rounds
+                                           1 and 2 find no such cycle before their
+                                           fallback, because unlinks one a cycle set the
+                                           next walks of the four queues apart.
 ``walk_meets_dequeue``         Passes
-``lanes_random``               Passes      24,000 cycles: one event in 2,052 cycles, two in
-                                           344, three in 32, four in none. Eviction time
+``lanes_random``               Passes      24,000 cycles: one event in 1,999 cycles, two in
+                                           405, three in 24, four in 1. Eviction time
                                            from a verdict to the last event of its claim
-                                           at most 512 cycles, mean 69.2. It also passes
-                                           with ``+EVICT_WINDOW=512`` and fails with 511,
-                                           on the claim of queue 55 with its verdict in
+                                           at most 315 cycles, mean 46.5. On the design
+                                           that started one walk a cycle the longest was
+                                           512 cycles, and the run passed with
+                                           ``+EVICT_WINDOW=512`` and failed with 511, on
+                                           the claim of queue 55 with its verdict in
                                            cycle 13,047.
 ``random``, window of 2        Fails       As it must, with ``+EVICT_WINDOW=2``. The model
                                            stops in cycle 113, as packet 12 of queue 10,
@@ -512,6 +581,18 @@ Run                            Result      Note
 ``old_head_wrap``              Passes      65,568 commits to queue 0 behind its head.
                                            Before the one-packet test compared first
                                            cells it failed at cycle 211,178.
+``claims_order_mixed``         Passes      Seeds 1 and 2. 37 and 46 cycles with four
+                                           push-outs, 73 and 80 with a victim queue named
+                                           by two or more records, 32 and 38 beyond-window
+                                           claims, 10 and 11 of them after an older record
+                                           of their cycle named the window.
+``shared_chunk_eviction``      Passes      Seeds 1 and 2, whose stimulus is the same. 10
+                                           evicted packets shared a chunk with a kept
+                                           packet, and 12 heads were read while the walk
+                                           above them ran.
+``dispatch_reset``             Passes      Seeds 1 and 2. Each reset came with claims of 9
+                                           to 11 verdict cycles unevicted, up to 7 of them
+                                           on one queue.
 ============================== =========== ==================================================
 
 Known weaknesses
@@ -519,7 +600,7 @@ Known weaknesses
 
 * ``EVICT_WINDOW`` is a worst case over all traffic, 4,405,712 cycles at
   1,024 cells, and no run is that long. The longest time measured from a
-  verdict to its claim's last event is 512 cycles (``lanes_random``), so a
+  verdict to its claim's last event is 315 cycles (``lanes_random``), so a
   slow eviction fails a run only with a smaller ``+EVICT_WINDOW``, and a
   missing one is still found at the end of a test.
 * The start window is 2,048 cycles, the value of the present
@@ -528,28 +609,37 @@ Known weaknesses
 * In ``formal-sim`` a start rarely meets a claimed region whose head is
   larger than the cells below it, so the start rule near regions is weakly
   exercised there. ``tb_decision`` and the model cover it.
-* The dispatcher starts one walk a cycle, so four eviction events in one
-  cycle (DR-7) come only from walks of different lengths, as in
-  ``walk_meets_dequeue`` and ``target_fragmentation_short``, and
-  ``four_queue_claims`` fails. Walks of equal length keep that offset
-  of one cycle. In ``four_queue_claims`` and ``reset_lanes``, whose claims
-  are all alike, the four lanes' events come in consecutive cycles, while
-  ``lanes_random``, whose walks differ in length, reaches three in one
-  cycle.
+* The link memory applies unlinks one a cycle, so four alike walks that
+  end together start their next claims a cycle or more apart, and their
+  later events fall in consecutive cycles. ``four_queue_claims`` reaches
+  four events of four queues in one cycle twice, and ``reset_lanes``
+  asks for more and fails.
+* The model checks the set of packets each claim evicts, not the order of
+  events, which the specification leaves free. A dispatcher that served a
+  younger claim of a queue first is seen only where that changes the set,
+  which ``claims_order_mixed`` and ``shared_chunk_eviction`` arrange with
+  packets of different sizes and claims beyond the window.
 * A search walk of a claim with beyond cells only passes over the packets
   committed after the claim by comparing 16-bit commit numbers. A packet
   more than 32,768 commits older than the claim would be passed over too. No
   test reaches this, and a fix that counts the packets spliced after the
   claim failed the link memory's unit testbench with four lanes and was not
   kept.
-* The throughput check is one-sided: it fails a shortfall of more than 1 %
-  but passes any surplus. ``target_throughput_full`` delivered 1.25 % more
-  cells than the ideal model, which is therefore not an upper bound on that
-  trace. The dequeue requests favour queues that are non-empty in the
-  block, and the trace holds only the descriptors the block accepted.
-* ``target_fragmentation_uniform_full`` never fills the 65,536-cell buffer,
-  so its figure is void and the run fails its validity check. Its TARGET
-  line still prints the figure as met.
+* The throughput set-up was settled after three short runs. With classes
+  drawn uniformly the figure depended on how each side spread its cells
+  over classes, and the ideal model was no upper bound (-3.10 % and
+  +15.92 % in two variants). The kept set-up draws each request's class
+  among the ideal model's non-empty queues of the port.
+* The ideal model has no commit latency, so in the short run it holds
+  packets that the block has not yet linked, and the block answers more
+  requests empty. Most of the short run's shortfall comes from that.
+* In ``target_fragmentation_uniform_full`` 51.14 % of the measured
+  arrivals met a full buffer, just above the validity limit of half, so
+  the buffer hovers near full. A lower dequeue load was not run.
+* The full-size rows of ``make targets`` for throughput and uniform
+  fragmentation were run before the dispatcher issued several walks a
+  cycle and before the faster walks. The skewed and Zipfian full-size
+  figures come from the earlier set-up with dequeue at 70 %.
 * The ingress figure at full size is summed over nine rounds. The cycles
   that refill and drain the buffer between rounds are not counted.
 * A queue that takes no commits can name at most its 32 tracked packets,

@@ -106,21 +106,21 @@ installs missing packages and calls the test command.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Verdict latency | exactly 4 cycles on each of 12,825 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
-| Priority inversions, three-class mix | 0.00 % of 1,392 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.29 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
-| Ingress ready, 129-byte push-out load | 17.63 % of 40,000 cycles at 1,024 cells, 72 % of arrivals pushing out (target 99.9 % of 1,000,000); 4.63 % on the single-walk design | `make test` (`target_ingress_short`) |
+| Verdict latency | exactly 4 cycles on each of 12,967 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
+| Priority inversions, three-class mix | 0.00 % of 1,320 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.38 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
+| Ingress ready, 129-byte push-out load | 22.60 % of 40,000 cycles at 1,024 cells, 73 % of arrivals pushing out (target 99.9 % of 1,000,000); 4.63 % on the single-walk design | `make test` (`target_ingress_short`) |
 | Ingress ready, full size and length | 33.37 % of 1,000,000 cycles at 65,536 cells, 46.2 % of 1,334,804 arrivals pushing out and the rest dropped by the policy (target 99.9 %); 7.03 % on the single-walk design | `make targets` (`target_ingress_full`) |
-| Ingress ready, 64-byte line rate | 16.98 % of 20,000 cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
-| Hot queue of one-cell packets | 0.168 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.102 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make test` (`hot_queue_129`, `hot_queue_64`, listed known failures) |
-| Throughput against the ideal model | 31.8 % short over 50,000 cycles at 1,024 cells (target within 1 %) | `make test` (`target_throughput_short`) |
-| Fragmentation overhead | skewed 0.0 % over 150 bursts at 1,024 cells (target 0.2 %) | `make test` (`target_fragmentation_short`) |
-| Throughput against the ideal model, full size | 1.25 % above the ideal model over 1,000,000 cycles at 65,536 cells (2,866,886 cells delivered against 2,831,524), outside the target of within 1 % | `make targets` (`target_throughput_full`) |
-| Fragmentation overhead, full size | skewed 0.0000 % of 204,044 arrivals and Zipfian 0.0000 % of 185,072, over 3,000 bursts at 65,536 cells (target 0.2 %). The uniform run has no figure, as its traffic never filled the buffer | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
-| Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -601 ps `link_mem`, -130 ps `free_cells`, -24 ps `csr`. The other four units meet the clock | `make synth` |
+| Ingress ready, 64-byte line rate | 19.80 % of 20,000 cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
+| Hot queue of one-cell packets | 0.183 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.113 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make test` (`hot_queue_129`, `hot_queue_64`, listed known failures) |
+| Throughput against the ideal model | 21.1 % short over 50,000 cycles at 1,024 cells (36,412 cells delivered against 46,158; target within 1 % either way) | `make test` (`target_throughput_short`) |
+| Fragmentation overhead | skewed 0.0 % of 52,824 arrivals and uniform 0.0 % of 18,724, over 150 bursts at 1,024 cells with 99.6 % and 97.5 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
+| Throughput against the ideal model, full size | 0.16 % short of the ideal model over 1,000,000 cycles at 65,536 cells (1,124,216 cells delivered against 1,125,966; target within 1 % either way), run before the dispatcher issued several walks a cycle and before the faster walks | `make targets` (`target_throughput_full`) |
+| Fragmentation overhead, full size | uniform 0.0000 % of 158,272 arrivals over 3,000 bursts at 65,536 cells, 51.1 % of them meeting a full buffer (target 0.5 %), run before the dispatcher and walk changes. Skewed 0.0000 % of 204,044 arrivals and Zipfian 0.0000 % of 185,072 (target 0.2 %), from the earlier set-up with dequeue at 70 % | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
+| Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -604 ps `link_mem`, -130 ps `free_cells`. The other five units meet the clock | `make synth`; `link_mem`, `pushout` and `csr` again after their last changes by `make synth-unit-link_mem`, `make synth-unit-pushout` and `make synth-unit-csr` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
 | Cells, registers, area, full size | 2,126,668 cells, 172,750 registers, 814,723 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
-| Free-cell manager rates | 8.00 allocations and up to 26.6 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
-| Mutants | 52 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
+| Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
+| Mutants | 55 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 
 The target figures and their set-ups are described in
@@ -138,20 +138,20 @@ machine's memory.
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy`, `link_mem`, `free_cells` and `csr` by 745, 601, 130 and 24 ps (doc/synthesis.rst). The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
-| Ingress ready and throughput targets missed | The push-out engine has four lanes, but a lane evicts one packet at a time, runs never span packets, and the dispatcher starts one walk a cycle. A hot queue is served by one lane at about a tenth of the rate it needs (R-3), and four events in one cycle come only from walks of different lengths (DR-7): the lanes start a cycle apart, and walks of equal length keep that offset, so their events never fall in one cycle. The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `four_queue_claims` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
-| Full-size throughput run | `target_throughput_full` delivered 1.25 % more cells than the ideal model on the same trace. The testbench counts only a shortfall against the 1 % limit, so it prints the target as met, and the ideal model is not an upper bound on this trace (it admitted more cells than the block and delivered fewer). Its dequeue requests favour queues that are non-empty in the block, and the trace holds only the descriptors the block accepted. On the single-walk design the same run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
-| Uniform fragmentation at full size | `target_fragmentation_uniform_full` fails its own validity check: with bursts of 100 to 400 cycles to one port and dequeue at 70 %, the 65,536-cell buffer never fills, so no arrival meets a full buffer and the figure is void. Its TARGET line still prints the figure as met, and only the run's status shows the failure. |
+| Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy`, `link_mem` and `free_cells` by 745, 604 and 130 ps (doc/synthesis.rst). A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
+| Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks are applied one a cycle, so alike walks that end together start their next claims a cycle or more apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
+| Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
+| Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 51.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
 | Victim class outside the inversion mix | Measured as the testbench's inversion share, the push-outs of the full-size runs differ in victim class from the exact policy in 56.6 % of push-outs in `target_ingress_full` and 15 to 18 % in the throughput and fragmentation runs, with no victim-port deviation. Target 3 is measured only on its three-class mix, where it is met. |
 | Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. No test reaches this. A change that counts the packets spliced after the claim instead failed the link memory's unit testbench with four lanes and was not kept. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
-| Loose eviction deadline | `EVICT_WINDOW` is 608,336 + 3,712 × (`NUM_CELLS` − 1) cycles (4,405,712 at 1,024 cells), derived in doc/design.rst, while the longest time seen from a verdict to its claim's last event is 512 cycles (`lanes_random`). Most of it is the beyond-only search from the tail. Two waits in it have no bound in the present RTL and are counted at the values that two named changes would give: a walk's successor read, which waits while other lanes unlink, and the push-out free port, which waits while the free-cell manager pops the same bank. The model checks the deadline at the ports and two checker assertions check it per claim record and lane, but at the stated value neither can fire within a test's length. |
+| Loose eviction deadline | `EVICT_WINDOW` is 608,336 + 3,712 × (`NUM_CELLS` − 1) cycles (4,405,712 at 1,024 cells), derived in doc/design.rst, while the longest time seen from a verdict to its claim's last event is 315 cycles (`lanes_random`). Most of it is the beyond-only search from the tail. A walk's successor read and the push-out free port take turns with the unlinks and pops they meet, so both waits are bounded, and checker assertions hold them to their terms. The model checks the deadline at the ports and two checker assertions check it per claim record and lane, but at the stated value neither can fire within a test's length. |
 | Beyond-window walk from the tail | A claim with only beyond-window cells walks down from the queue's tail past packets committed after it, one packet record a cycle. |
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
-| CI time | `.ci/run` took 65 minutes on a clean clone on this machine (8 cores) while other simulations loaded it, against the half-hour aim. The test stage took 20 minutes, formal 6, mutants 7 and coverage 31. |
+| CI time | `.ci/run` took 55 minutes (3,269 s) on a clean clone on this machine (8 cores), against the half-hour aim. Lint and the test stage took about 20 minutes, formal and formal-sim about 8, mutants about 10 and coverage about 21. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
-| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.7 % of line points and 100 % of branch points of the RTL, and all 36 cover points (dv/coverage/README.rst). |
+| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (422 of 423) and 100 % of branch points (674 of 674) of the RTL, and all 36 cover points (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
