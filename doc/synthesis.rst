@@ -36,17 +36,19 @@ Unit           Module             Parameters
 ============== ================== =========================================
 
 The whole block is not built in one run because that run does not fit beside
-the other work of the build machine. It grew to 9.9 GB resident in the mapping
-step and was ended by the machine's memory limit after 17 minutes, as two
-earlier attempts were. The largest unit (``admit``) takes 6.0 GB.
+the other work of the build machine. Built by ``make synth-flat``, it grew to
+9.9 GB resident in the mapping step and was ended by the machine's memory
+limit after 17 minutes, as two earlier attempts were. The largest unit
+(``admit``) peaked at 3,769 MB in the ``make synth`` run below.
 ``make synth-flat`` still builds the whole block in one run, into
 ``build/synth_flat/``, on a machine with the memory to spare.
 
 No large array is built from flops (see the RAM mapping below), so the size of
-the run comes from logic. By the synthesis tool's own count in the whole-block run, 32 % of the
-gates are in ``occupancy``, most of them in the 64 shifters of the tracked
-lists (``sbm_occupancy.v`` lines 365 and 366), and 11 % in the 32 reads of the
-window first cells in ``admit`` (``sbm_admit.v`` line 281).
+the run comes from logic. By the synthesis tool's own count in the
+``make synth-flat`` run, 32 % of the gates are in ``occupancy``, most of them
+in the 64 shifters of the tracked lists (``sbm_occupancy.v`` lines 365 and
+366), and 11 % in the 32 reads of the window first cells in ``admit``
+(``sbm_admit.v`` line 281).
 
 Building the units apart changes three things against the whole block:
 
@@ -147,41 +149,44 @@ Cells not used       ``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``
 Results
 -------
 
-All figures below were produced by one run of ``make synth`` (``JOBS=4``),
-with the address space of each run capped at 14,000 MB. Slack is timed with
-ideal clocks and wire loads by fan-out, before any repair. The synthesis
-tool's own estimate of the layout (wires, clock tree, port buffers) is given
-after the table. Three rows were measured again after their units changed, one
-unit at a time with the same cap: ``link_mem`` (faster walks) by
-``make synth-unit-link_mem``, ``pushout`` (several walks issued a cycle) by
-``make synth-unit-pushout`` and ``csr`` (reservation compare moved to the
-access cycle) by ``make synth-unit-csr``. The totals and the layout estimates
-below are those of the ``make synth`` run.
+All figures below were produced by one run of ``make synth`` with
+``SYNTH_THREADS=2``, the nine units one after the other, and with the address
+space of each run capped at 14,000 MB. Slack is timed with ideal clocks and
+wire loads by fan-out, before any repair. The synthesis tool's own estimate of
+the layout (wires, clock tree, port buffers) is given after the table. Peak
+memory and run time depend on the thread count and on the other work of the
+machine.
 
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 Unit            Worst slack  Total negative   Failing    Cells      Registers Area (um2)    Macros    Peak     Run time
                 (ps)         slack (ps)       endpoints                                               memory   (s)
                                                                                                       (MB)
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
-``occupancy``   -745         -2,359,141       13,357     875,402    88,325    109,112       0         3,276    325
-``admit``       -10,587      -41,360,510      4,895      716,620    3,467     81,120        0         6,048    531
-``link_mem``    -604         -8,772,938       28,051     360,644    41,378    586,207       160       3,039    229
-``free_cells``  -130         -534             10         31,603     4,427     17,408        48        250      17
-``addr_tree``   446          0                0          15,222     3,885     2,216         0         139      4
-``dequeue``     861          0                0          14,702     3,584     2,144         0         166      4
-``pushout``     92           0                0          118,298    21,452    17,163        0         481      49
-``csr``         296          0                0          2,027      300       276           0         82       1
-``stats``       317          0                0          34,047     6,236     4,198         0         195      5
+``occupancy``   -745         -2,359,141       13,357     875,402    88,325    109,112       0         2,568    195
+``admit``       -10,587      -41,360,510      4,895      716,620    3,467     81,120        0         3,769    351
+``link_mem``    -604         -8,772,938       28,051     360,644    41,378    586,207       160       2,560    124
+``free_cells``  -15          -18              2          31,751     4,463     17,454        48        240      13
+``addr_tree``   446          0                0          15,222     3,885     2,216         0         118      2
+``dequeue``     861          0                0          14,702     3,584     2,144         0         141      3
+``pushout``     92           0                0          118,298    21,452    17,163        0         492      27
+``csr``         296          0                0          2,027      300       276           0         83       1
+``stats``       317          0                0          34,047     6,236     4,198         0         173      4
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 
-The nine units hold 2,126,668 cells, 172,750 of them registers, and
-814,723 um2, of which 549,826 um2 are the 208 macros and 264,897 um2
+The nine units hold 2,168,713 cells, 173,090 of them registers, and
+819,891 um2, of which 549,826 um2 are the 208 macros and 270,065 um2
 standard cells. Without the 32 unread run macros of ``link_mem`` (3,354 um2
-each) the block holds 176 macros in 442,503 um2. The run took 1,055 s of
+each) the block holds 176 macros in 442,503 um2. The run took 720 s of
 wall time over the nine units.
 
+Against the figures that this run replaces, only ``free_cells`` has changed,
+after the pop hold was added to it. Its worst slack went from -130 ps to
+-15 ps, with 148 more cells and 36 more registers. The other eight units gave
+the same slack, cells, registers and area as before, ``link_mem``, ``pushout``
+and ``csr`` as in their last runs after their changes.
+
 The tool's layout estimate misses the clock only in ``admit``, by 9,391 ps.
-It puts the other units between 12 ps (``pushout``) and 1,051 ps
+It puts the other units between 7 ps (``pushout``) and 1,051 ps
 (``dequeue``) inside the clock, also those whose timed slack above is
 negative. The timed slack is the one used here.
 
@@ -189,11 +194,12 @@ Worst paths by unit
 -------------------
 
 The table gives the worst path of each unit, and of each further group of
-failing endpoints, with the number of logic levels (cells after the
-launching register or port, buffers included). A start or end without a
-hierarchical name is a register at the unit's own level or, where marked, a
-port of the unit. Levels are counted on the ten worst paths of each unit
-(``build/synth/UNIT/levels.rpt``), so a group outside them has none given.
+failing endpoints, from the same ``make synth`` run. The number of logic
+levels counts the cells after the launching register or port, buffers
+included. A start or end without a hierarchical name is a register at the
+unit's own level or, where marked, a port of the unit. Levels are counted on
+the ten worst paths of each unit (``build/synth/UNIT/levels.rpt``), so a group
+outside them has none given.
 
 ============== ========================================= ============================================= ========== ====== ==========
 Unit           Start                                     End                                           Slack (ps) Levels Failing
@@ -203,12 +209,14 @@ Unit           Start                                     End                    
 ``admit``      ``occ_window_cells[6398]`` (port)         ``free_reg[16]``                              -10,564    265    1,462
 ``occupancy``  ``commit_queue_reg[4]``                   ``g_windows.g_queue[9].track_sum_reg[10]``    -745       36     4,175
 ``occupancy``  ``report_named_reg[2]``                   ``g_windows.g_queue[59].batch_count_reg[67]`` -598       47
-``occupancy``  ``dec_window_pops[210]`` (port)           ``g_windows.g_queue[42].track_reg[7]``        -443              9,173
+``occupancy``  ``dec_window_pops[210]`` (port)           ``g_windows.g_queue[42].track_reg[7]``        -443              5,885
+``occupancy``  ``dq_start_class[0]`` (port)              ``g_windows.g_queue[3].batch_below_reg[9]``   -406              3,288
 ``occupancy``  ``resv_lag_reg[1]``                       ``port_unused_reg[75]``                       -59               9
-``link_mem``   ``g_walk[2].u_walk.queue_reg[0]``         ``u_queues.u_records.g_bank[0]``              -604       64     34,016
+``link_mem``   ``g_walk[2].u_walk.queue_reg[0]``         ``u_queues.u_records.g_bank[0]``              -604       64     27,983
                                                          ``.queue_record_reg[4][87]``
-``link_mem``   ``g_walk[2].u_walk.queue_reg[0]``         ``g_walk[*].u_walk`` registers                -566              472
-``free_cells`` ``tr_alloc_queue[5]`` (port)              ``ready_head_reg[4]``                         -130       44     10
+``link_mem``   ``g_walk[2].u_walk.queue_reg[0]``         ``g_walk[1].u_walk.newest_next_reg[2]``       -566              68
+``free_cells`` ``g_buffer[1].u_buffer.rd_ptr_reg``       ``g_bank[9].u_bank.list_count_reg[10]``       -15        31     2
+``free_cells`` ``tr_alloc_queue[21]`` (port)             ``ready_head_reg[4]``                         33         40     0
 ``csr``        ``s_apb_paddr[4]`` (port)                 ``resv_total_next_reg[17]``                   296        36     0
 ``pushout``    ``head_select_reg[3]``                    ``po_walk_seq[35]`` (port)                    92         35     0
 ``stats``      ``stat_queue_reg[11]``                    ``gen_queue[17].admit_count_reg[31]``         317        43     0
@@ -219,13 +227,101 @@ Unit           Start                                     End                    
 ============== ========================================= ============================================= ========== ====== ==========
 
 The failing endpoints are counted by the parts in which their worst path
-starts and ends. The two register-to-window rows of ``occupancy`` are one such
-group. The first ``link_mem`` row counts the ends in the head and record
-banks reached from walks 2 and 0 (33,215 and 801), and the second the ends in
-the four walks reached from walk 2 (46, 319, 54 and 53). The ten worst paths of each unit in full are in
-``build/synth/UNIT/paths.rpt``,
-and the worst path between each pair of its parts in
+starts and ends, and those of ``occupancy`` that start at a port by the port.
+The two register-to-window rows of ``occupancy`` are one such group, with 391
+ends in the tracked lists and 3,784 in the named batches. The first
+``link_mem`` row counts the ends in the queue registers and record banks
+reached from walks 2 and 0 (27,712 and 271), and the second the ends in the
+four walks reached from walk 2 (17 in each). The second ``free_cells`` row is
+the path that set the unit's worst slack in the previous full run. The ten
+worst paths of each unit in full are in ``build/synth/UNIT/paths.rpt``, and
+the worst path between each pair of its parts in
 ``build/synth/UNIT/units.rpt``.
+
+The netlist keeps no source locations, so the logic on each path below is
+read from its start, its end and the RTL between them. Lines are those of the
+file named before them in the same row.
+
+============================ =================================================================
+Path                         Logic, from start to end
+============================ =================================================================
+``admit``, port lengths      Window sums of each queue (``sbm_admit_loop.v`` 81-103) and the
+                             window ends after the starts (111-138), then the four steps in a
+                             chain (``g_step``, 220-335). Each step (``sbm_admit_step.v``)
+                             computes the queue offers (117-169), the victim port (174-205),
+                             the class selection (219-263), the class covers (300-377) and
+                             the verdict with the changes for the next step (401-489). The
+                             port lengths after the cycle are added last
+                             (``sbm_admit_loop.v`` 373-381).
+``admit``, free budget       The same chain to the spent cells of the last step
+                             (``sbm_admit_loop.v`` 353-355), then ``free_next``
+                             (``sbm_admit.v`` 442-449).
+``occupancy``, tracked sum   ``commit_queue_reg`` (``sbm_occupancy.v`` 133) is compared with
+                             the queue (350), the pushed cells are summed (353), the full-list
+                             test selects the fallen total (378-383) and ``track_sum_next``
+                             (385) is written to ``track_sum_reg`` (435).
+``occupancy``, named batches ``report_named_reg`` (154) is counted for the queue (469-473),
+                             the reports retire the oldest batches in a chain (489-496), the
+                             empty batches are compacted (497-502) and the pops of the cycle
+                             are placed (504-517) before ``batch_count_reg`` (525).
+``occupancy``, pop counts    Port ``dec_window_pops`` sets the shift (363) by which the
+                             tracked list moves (365), the pushes go on top (367-374) and the
+                             result is written to ``track_reg`` (446).
+``occupancy``, start classes Port ``dq_start_class`` enters the start grant (195-220) and
+                             ``start_here`` (278), which reduce the cells below each batch
+                             (474-487) before ``batch_below_reg`` (526).
+``occupancy``, reservation   ``resv_lag_reg`` (650) gives the unused share of each queue and
+                             its port sum (623-633), written to ``port_unused_reg`` (651).
+``link_mem``, unlink         ``queue_reg`` of walk 2 (``sbm_link_walk.v`` 427) reads its
+                             queue's tail cell (``sbm_link_queues.v`` 387), which is compared
+                             with ``newest_next_reg`` for the unlink request
+                             (``sbm_link_walk.v`` 253-254, 479). The unlink arbiter
+                             (``sbm_link_mem.v`` 458-465) grants it and the granted walk's
+                             fields are selected (476-495). The head cell of
+                             ``unlink_queue`` is read out of 64 (``sbm_link_queues.v`` 185)
+                             and compared with the predecessor (190), which sets the
+                             predecessor's record and write (192-198). Each record bank
+                             decodes the bank and slot of the write (``sbm_link_records.v``
+                             110-113, 186-196) into ``queue_record_reg`` (217-219). The ends
+                             in ``head_record_reg`` (-579 ps, 55 levels) take the new head
+                             record instead (``sbm_link_queues.v`` 207-225, 333).
+``link_mem``, walks          The same start reaches ``unlink_queue``, which is compared with
+                             the splice queue (``sbm_link_queues.v`` 228) and selects the
+                             state before the splice (237-257) and the snoop (394). Each walk
+                             compares the snoop with its queue (``sbm_link_walk.v`` 173-174)
+                             to update ``newest_next_reg`` (267, 441).
+``free_cells``, pop hold     ``rd_ptr_reg`` of the free buffer of dequeue port 1
+                             (``sbm_fifo.v`` 50) reads its head run (33), whose bank
+                             (``sbm_free_cells.v`` 197) sets ``pop_hold`` for the source that
+                             ranks first two cycles later (241-249). The hold takes the bank
+                             out of the pop pick of its group (103-112), and the pop read
+                             decrements ``list_count_reg`` (``sbm_free_cells_bank.v`` 145).
+``free_cells``, ready list   Port ``tr_alloc_queue`` enters the allocator
+                             (``sbm_free_cells_alloc.v`` 115), whose ``pops_taken`` (310)
+                             selects the new head of the ready list (``sbm_free_cells.v``
+                             355-365) for ``ready_head_reg`` (383).
+``csr``                      Port ``s_apb_paddr`` gives the register index
+                             (``sbm_csr.v`` 114), which reads the old reservation (139) for
+                             the total after the write (150-151), registered in the setup
+                             cycle in ``resv_total_next_reg`` (207).
+``pushout``                  ``head_select_reg`` (``sbm_pushout.v`` 161) reads the window of
+                             the four oldest records (185-199), which sets the pending and
+                             blocked classes (231-250), their picks and ranks (263-278), the
+                             lane issue (285-303) and the issued fields (308-316) that leave
+                             on ``po_walk_seq`` (414).
+``stats``                    ``stat_queue_reg`` (``sbm_stats.v`` 82) is compared with every
+                             queue and the hits are counted (46-57, 91), then added to the
+                             32-bit ``admit_count_reg`` (104).
+``addr_tree``                ``rd_ptr_reg`` of the request FIFO (``sbm_fifo.v`` 50) reads its
+                             head (33), whose cells less those granted (``sbm_tree_pipe.v``
+                             96) decide the last grant and the pop (113-117). The pop allows
+                             a push into a full FIFO (``sbm_fifo.v`` 27), which writes
+                             ``store_reg`` (58).
+``dequeue``                  Port ``fc_dq_free_ready`` forms the free handshake
+                             (``sbm_dequeue_port.v`` 155), which pops the free queue (510)
+                             and so allows a push into it when full (``sbm_fifo.v`` 27,
+                             58).
+============================ =================================================================
 
 Timing is not met
 -----------------
@@ -243,8 +339,8 @@ decision loop. The changes below would pipeline the failing paths.
    results is selected at the end. Its corrections from two cycles back need
    one more bit (``SBM_DELTA_W`` 13). This loop is not built. In the block the
    loop's outputs go on through the window update of ``occupancy`` (the
-   ports-to-window group below), so the whole path is longer than either unit
-   shows.
+   paths from the pop counts below), so the whole path is longer than either
+   unit shows.
 
 ``occupancy``, tracked lists (-745 ps) and named batches (-598 ps)
    A commit's queue number is compared with every queue, and the matching
@@ -255,20 +351,31 @@ decision loop. The changes below would pipeline the failing paths.
    take the reported claims off the oldest batches in a chain over all
    batches and then compact them (``batch_count_reg``). A per-queue count of
    reports registered a cycle ahead would start that chain from a register.
-   The ports-to-window group (-443 ps) starts at the pop counts of the
-   decision. In the block these are the end of the decision loop in
-   ``admit``, so that group is part of the loop's path and is mended with it.
+   The paths from the pop counts (-443 ps) start at the end of the decision
+   loop in ``admit``, so they are part of the loop's path in the block and
+   are mended with it. The paths from the start classes (-406 ps) are timed
+   against the 500 ps port budget and pass the start grant before the batch
+   update.
 
 ``link_mem``, unlink of an evicted span (-604 ps)
-   The path starts at a walk's queue number and ends at a head record or at
-   the write queue of a record bank, which is the unlink of an evicted span. The queue number passes the arbiter of
-   the four walks, reads that queue's head cell and record out of 64, the
-   predecessor is compared with the head, and the new head record is written
-   back to one of the 64 head records (58 levels). Registering the granted unlink request with the
+   The path starts at a walk's queue number and ends at the write queue of a
+   record bank or at a head record, which is the unlink of an evicted span.
+   The queue number selects that queue's tail cell for the walk's unlink
+   request, passes the arbiter of the four walks, reads that queue's head
+   cell and record out of 64, the predecessor is compared with the head, and
+   the predecessor's record is queued for its bank or the new head record is
+   written back (64 levels). Registering the granted unlink request with the
    head and tail it reads, one cycle before the update, would cut the path
    between the read and the write. Since a walk starts from the head or tail
    registers in its queue check, the walks' own paths from the queue number
    through those registers miss too (-566 ps, against -68 ps before).
+
+``free_cells``, pop hold (-15 ps)
+   The bank of the run at the head of a free buffer holds back the pop of
+   that bank, and the pop read changes the chunk count of the bank in the
+   same cycle (31 levels, two endpoints). Keeping the bank of each buffer's
+   head run in a register, written on its push and pop, would take the
+   buffer's read multiplexer off the path.
 
 ``csr`` met the clock once the compare of a reservation write with the buffer
 size moved to the access cycle, from the sum registered in the setup cycle
@@ -278,13 +385,11 @@ or missed by 91 ps, but the unit's worst slack fell to -823 ps, with twice
 the failing endpoints on the paths from the decision's pop counts, so the
 change was not kept.
 
-``free_cells``, ready list (-130 ps)
-   The queue number of an allocation request enters at the port and reaches
-   the head and count of the ready list (44 levels). It is timed against the
-   500 ps port budget. In the block it comes from the read multiplexer of the
-   request FIFO in ``addr_tree``, and the path meets the clock if that takes
-   less than 370 ps. Registering the request at the input of ``free_cells``
-   would remove the dependence.
+The ready list of ``free_cells``, the unit's worst path in the previous full
+run at -130 ps, meets the clock by 33 ps in this one. It is still timed
+against the 500 ps port budget. In the block its queue number comes from the
+read multiplexer of the request FIFO in ``addr_tree``, and the path meets the
+clock if that takes less than 533 ps.
 
 The decision loop alone
 -----------------------
@@ -293,7 +398,9 @@ The decision loop alone
 wrapper (``syn/sbm_admit_loop_timed.v``) that registers every input and
 output, with the constraints of ``syn/loop.sdc``. The loop is then timed from
 register to register, without the port budgets of the ``admit`` unit. It was
-run once after ``make synth``, with the same settings.
+run once after the previous full ``make synth`` run, with its settings, and
+not again with the run above, so the figures below are older than the tables
+above. The RTL of the loop has not changed since.
 
 =========================== ==================================================
 Figure                      Value
