@@ -415,6 +415,43 @@ Checker                            Main properties
                                    write beats, eviction lanes, dequeue requests and beats.
 ================================== =============================================================
 
+Assertion probes 
+~~~~~~~~~~~~~~~~
+
+The assertions of the dispatcher window, the successor-read turn and the
+free port's pop hold were probed outside CI. Each probe applied one one-line
+fault to a copy of the RTL and ran one test on the copy with seed 1 (37
+faults in all). The faults are deliberate test bugs and never enter the
+product. The unchanged design passed every test used. The results are listed
+below; "first" means no other check fired earlier.
+
+=========================== ================================================ =========================== ==================================
+Assertion                   Fault in the copy                                Test                        Result
+=========================== ================================================ =========================== ==================================
+``a_head_select``           head search stops one record short               ``four_queue_claims``       first, cycle 356
+``a_pop_in_window``         a record counted done outside the window         ``four_queue_claims``       first, cycle 8
+``a_pop_all_issued``        blocked classes ignored by the pop test          ``claims_order_mixed``      first, cycle 457
+``a_head_progress``         lane budget compare one short                    ``four_queue_claims``       first, cycle 356
+``a_issue_in_window``       pending not gated by the window (two faults)     ``four_queue_claims``       after ``a_pop_all_issued``, cycles
+                                                                                                         477 and 487
+``a_issue_from_record``     class field of record 0 used for every class     ``claims_order_mixed``      first, cycle 474
+``a_issue_once``            served flags not updated on a pick               ``claims_order_mixed``      first, cycle 498
+``a_claim_order``           older-record search starts at record 1           ``claims_order_mixed``      first, cycle 457
+``a_issues_apart``          lane rank compare ``<=`` for ``==``              ``four_queue_claims``       first, cycle 355
+``a_claim_afull``           almost-full threshold one later                  ``four_queue_claims``       first, cycle 357
+``a_claim_room``            admission ignores ``po_claim_afull``             ``four_queue_claims``       first, cycle 363
+``a_succ_unlink_bound``     successor turn flag ignored                      ``lanes_random``            first, cycle 9616
+``a_register_unlink_bound`` unlinks held on any successor want               ``lanes_random``            after ``a_succ_unlink_bound``, 9368
+``a_start_settled``         walk starts before its records settle            ``lanes_random``            first, cycle 8746
+``a_interior_entry``        interior entry taken without its grant           ``lanes_random``            first, cycle 245
+``a_event_alone``           packet event raised on a run's last cell         ``lanes_random``            first, cycle 275
+``a_first_taken``           pop hold read at the wrong bank (two faults)     ``unit_free_cells``         first, cycles 156 and 988
+``a_merge_progress``        source pointer wraps one early                   ``unit_free_cells``         after ``a_first_taken``, 14217
+``a_succ_turns``            turn flag never set, rotation inverted, wrong    ``lanes_random``,           not fired
+                            request vector (three faults)                    ``unit_link_mem`` and four
+                                                                             more
+=========================== ================================================ =========================== ==================================
+
 Cover points
 ------------
 
@@ -614,6 +651,16 @@ Known weaknesses
   later events fall in consecutive cycles. ``four_queue_claims`` reaches
   four events of four queues in one cycle twice, and ``reset_lanes``
   asks for more and fails.
+* ``a_succ_turns`` was not shown to fire. Of three faults in the turn
+  rotation, two change nothing visible, because each lane makes about one
+  successor read a walk and a lone read is granted at once, and the third
+  starves the reads, which the bounded-wait assertions catch first. Only a
+  fault that starves one lane while the others keep reading would reach it.
+* ``a_merge_progress`` fired only after ``a_first_taken``, which checks the
+  same turn with an earlier deadline. The two pop-hold faults of the free
+  port pass ``random`` and ``shared_chunk_eviction`` and are caught only by
+  ``unit_free_cells``, so the top-level tests do not build the contention
+  that needs the hold.
 * The model checks the set of packets each claim evicts, not the order of
   events, which the specification leaves free. A dispatcher that served a
   younger claim of a queue first is seen only where that changes the set,
