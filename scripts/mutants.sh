@@ -197,14 +197,17 @@ run() {
 
   # every test must pass on the unchanged design, or its kills mean nothing
   local test baseline_failed=""
-  for test in $(cut -f 7 "$selected" | sort -u); do
-    if BUILD=$BUILD scripts/tests.sh run "$test" >"$OUT/baseline_$test.txt" 2>&1; then
+  rm -f "$OUT"/baseline_*.status
+  cut -f 7 "$selected" | sort -u >"$OUT/baselines.txt"
+  xargs -P "$JOBS" -n 1 "$0" baseline <"$OUT/baselines.txt"
+  while read -r test; do
+    if [ "$(cat "$OUT/baseline_$test.status" 2>/dev/null)" = pass ]; then
       echo "baseline $test: pass"
     else
       echo "baseline $test: fails, its rows cannot be judged ($(tail -n 1 "$OUT/baseline_$test.txt"))"
       baseline_failed="$baseline_failed $test"
     fi
-  done
+  done <"$OUT/baselines.txt"
 
   local to_run=$OUT/to_run.tsv
   : >"$to_run"
@@ -270,6 +273,13 @@ case "${1:-}" in
   run)
     shift
     run "$@"
+    ;;
+  baseline)
+    if BUILD=$BUILD scripts/tests.sh run "$2" >"$OUT/baseline_$2.txt" 2>&1; then
+      echo pass >"$OUT/baseline_$2.status"
+    else
+      echo fail >"$OUT/baseline_$2.status"
+    fi
     ;;
   one)
     IFS=$'\t' read -r id file line old new test < <(sed -n "${3}p" "$2")

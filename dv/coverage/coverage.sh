@@ -212,12 +212,25 @@ rm -rf "$OUT/data" "$OUT/logs" "$OUT/results" "$OUT/annotated"
 mkdir -p "$OUT/builds" "$OUT/data" "$OUT/logs" "$OUT/results"
 collect
 
-echo "building $(wc -l <"$OUT/builds.tsv") models in $OUT/builds"
-awk '{ print NR }' "$OUT/builds.tsv" |
-  xargs -P "$(((JOBS + BUILD_JOBS - 1) / BUILD_JOBS))" -n 1 "$0" build-one
-
-echo "running $(wc -l <"$OUT/runs.tsv") simulations on $JOBS jobs, logs in $OUT/logs"
-awk '{ print NR }' "$OUT/runs.tsv" | xargs -P "$JOBS" -n 1 "$0" run-one
+# Runs start as soon as their own model is built, in list order. Builds wait
+# in chains, so that at most JOBS / BUILD_JOBS of them compile at once.
+chains=$(((JOBS + BUILD_JOBS - 1) / BUILD_JOBS))
+jobs=$OUT/jobs.mk
+awk -F '\t' -v script="$0" -v chains="$chains" '
+  FILENAME == ARGV[1] {
+    index_of[$1] = FNR
+    builds = builds " build-" FNR
+    printf "build-%d:%s\n\t@%s build-one %d\n", FNR, (FNR > chains ? " | build-" (FNR - chains) : ""), script, FNR
+    next
+  }
+  {
+    runs = runs " run-" FNR
+    printf "run-%d:%s\n\t@%s run-one %d\n", FNR, ($2 in index_of) ? " build-" index_of[$2] : "", script, FNR
+  }
+  END { print "all:" runs; print ".PHONY: all" runs builds }' "$OUT/builds.tsv" "$OUT/runs.tsv" >"$jobs"
+echo "building $(wc -l <"$OUT/builds.tsv") models in $OUT/builds and running" \
+  "$(wc -l <"$OUT/runs.tsv") simulations on $JOBS jobs, logs in $OUT/logs"
+make --no-print-directory -r -f "$jobs" -j "$JOBS" all
 
 passed=0
 failed=0
