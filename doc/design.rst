@@ -535,15 +535,22 @@ two. With every grant at once, a one-run packet takes two cycles and a packet
 of four runs six, and a walk of one one-run packet takes its next command
 five cycles after the last.
 
-Unlinks are applied one a cycle, because each pushes up to two records and
-the write queues have room for one unlink. A walker whose successor record
-is read from the RAM unlinks in the cycle after that read, and only one such
-read is granted in a cycle, never in a cycle with an unlink. Walkers whose
-successor lies in the head or tail registers take turns in the other cycles.
-When both kinds wait, a turn flag lets one successor read and one of these
-unlinks go alternately. A successor read that has the turn holds the unlinks
-back until the record banks grant it, and the reads rotate among the walkers
-with the chosen read kept until its grant.
+Up to four unlinks are applied in a cycle, one for each walker. An unlink
+pushes up to two records, and each record bank has write queue room for one
+unlink a cycle. A walker whose successor record is read from the RAM unlinks
+alone in the cycle after that read, and only one such read is granted in a
+cycle, never in a cycle with an unlink. Walkers whose successor lies in the
+head or tail registers unlink in the other cycles. Such a successor is the
+tail or no packet, so only the record of the packet below the span can go to
+a bank, and these walkers unlink together when their queues differ and those
+records fall on different banks. A walker yields only to a requesting walker
+ahead of it in rotating order that shares its queue or bank, and the walker
+after the first requester leads in the next cycle, so a waiting walker is
+granted within four cycles in which the unlinks are offered. When both kinds
+wait, a turn flag lets one successor read and one cycle of these unlinks go
+alternately. A successor read that has the turn holds the unlinks back until
+the record banks grant it, and the reads rotate among the walkers with the
+chosen read kept until its grant.
 
 Banks
 ^^^^^
@@ -703,9 +710,9 @@ head leaves.
 
 The link memory takes the commands of several lanes in one cycle, because
 every lane has its own walker and ready, so walks issued together start
-together. Their unlinks are applied one a cycle, so walks that end together
-free their lanes over several cycles and the next claims of their queues
-start a cycle or more apart.
+together. Their unlinks are applied in the same cycle where their queues
+and record banks differ, so walks that end together free their lanes
+together.
 
 Each lane keeps its own named and beyond counts, registers its event and
 report one cycle after its ``lm_evict_packet_valid`` and drives them on its

@@ -85,8 +85,10 @@ First review
        cycle start their walks together, so alike walks on four queues give
        four events in one cycle (``four_queue_claims``, two such cycles), and
        so do walks of different lengths (``lanes_random``,
-       ``walk_meets_dequeue``). Unlinks are applied one a cycle, so walks that
-       end together start their next claims a cycle or more apart.
+       ``walk_meets_dequeue``). Unlinks of walkers on different queues and
+       record banks are applied in one cycle. After random traffic the walks
+       differ in length, because a packet's cells lie in several runs, so
+       the lanes drift apart.
      - ``four_queue_claims``, ``lanes_random``, unit ``tb_link_mem``,
        ``walk_meets_dequeue`` and the cover point ``evict_four_lanes``;
        ``reset_lanes`` fails (listed in the known issues)

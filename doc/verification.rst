@@ -395,10 +395,12 @@ Checker                            Main properties
                                    deliveries in order into reserved slots, write beats held
                                    with legal and distinct cells, appends equal to the beats.
 ``sbm_link_mem_checker``           One link RAM grant per cycle, walks and runs held per lane,
-                                   no two walkers on one queue, one unlink and at most one
-                                   successor read per cycle, one read per record bank, record
-                                   writes with room, head valid rules, unlinks apart from
-                                   starts and head advances.
+                                   no two walkers on one queue, unlinks of one cycle on
+                                   different queues and record banks, a held unlink only for
+                                   a conflict and granted within four offered cycles, at most
+                                   one successor read per cycle and alone, one read per record
+                                   bank, record writes with room, head valid rules, unlinks
+                                   apart from starts and head advances.
 ``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, walks issued only
                                    from the four oldest records and each class once, a class
                                    never issued while an older record's class of its queue
@@ -596,11 +598,12 @@ Run                            Result      Note
                                            head, 20 of them committed while the head was
                                            read.
 ``start_claim_consecutive``    Passes      Each order of start and claim 30 times.
-``reset_lanes``                Fails       Round 0 has events of all four victim queues
-                                           in cycle 364, with claims left on each. Rounds
-                                           1 and 2 find no such cycle before their
-                                           fallback, because unlinks one a cycle set the
-                                           next walks of the four queues apart.
+``reset_lanes``                Fails       Rounds 0 and 1 have events of all four victim
+                                           queues in cycles 364 and 7,565, with claims
+                                           left on each. Round 2 finds no such cycle
+                                           before its fallback in cycle 14,083, because
+                                           after the random traffic the walks differ in
+                                           length and the lanes drift apart.
 ``walk_meets_dequeue``         Passes
 ``lanes_random``               Passes      24,000 cycles: one event in 1,999 cycles, two in
                                            405, three in 24, four in 1. Eviction time
@@ -646,11 +649,11 @@ Known weaknesses
 * In ``formal-sim`` a start rarely meets a claimed region whose head is
   larger than the cells below it, so the start rule near regions is weakly
   exercised there. ``tb_decision`` and the model cover it.
-* The link memory applies unlinks one a cycle, so four alike walks that
-  end together start their next claims a cycle or more apart, and their
-  later events fall in consecutive cycles. ``four_queue_claims`` reaches
-  four events of four queues in one cycle twice, and ``reset_lanes``
-  asks for more and fails.
+* Four walks that start together end apart once a packet's cells lie in
+  several runs, because a walk waits for the link entries of its interior
+  runs. ``four_queue_claims`` reaches four events of four queues in one
+  cycle twice, and ``reset_lanes`` asks for it after random traffic and
+  fails.
 * ``a_succ_turns`` was not shown to fire. Of three faults in the turn
   rotation, two change nothing visible, because each lane makes about one
   successor read a walk and a lone read is granted at once, and the third
@@ -658,9 +661,11 @@ Known weaknesses
   fault that starves one lane while the others keep reading would reach it.
 * ``a_merge_progress`` fired only after ``a_first_taken``, which checks the
   same turn with an earlier deadline. The two pop-hold faults of the free
-  port pass ``random`` and ``shared_chunk_eviction`` and are caught only by
-  ``unit_free_cells``, so the top-level tests do not build the contention
-  that needs the hold.
+  port pass ``random``, ``shared_chunk_eviction``, ``four_queue_claims``,
+  ``random_latency1`` and ``target_ingress_short``. ``lanes_random``,
+  ``reset_full_rate`` and ``free_port_contention`` catch both, and
+  ``line_rate_64`` one of them. ``free_port_contention`` catches them only
+  with its paired fill, in which two packets of one queue share chunks.
 * The model checks the set of packets each claim evicts, not the order of
   events, which the specification leaves free. A dispatcher that served a
   younger claim of a queue first is seen only where that changes the set,

@@ -410,6 +410,17 @@ module sbm_link_mem #(
     end
   endgenerate
 
+  // predecessor writes of the unlinks and their record banks
+  wire [LANES-1:0] walk_pred_write = walk_pred_valid & walk_succ_valid;
+  wire [LANES*BANK_W-1:0] walk_pred_bank;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pred_bank
+      assign walk_pred_bank[lane*BANK_W+:BANK_W] =
+          walk_pred_cell[lane*CELL_W+`SBM_CHUNK_SHIFT+:BANK_W];
+    end
+  endgenerate
+
   // A successor read goes out only in a cycle without an unlink and alone, so
   // its own unlink in the next cycle is the only one since the room check.
   wire succ_loaded_any = |walk_succ_loaded;
@@ -453,44 +464,53 @@ module sbm_link_mem #(
   wire [LANES-1:0] read_held = walk_record_request & ~read_request;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // unlinks: the walker with last cycle's successor read first, then the
-  // walkers whose successor is in the registers, in rotating order
-  sbm_link_arbiter #(
-      .CLIENTS(LANES)
-  ) u_unlink_arbiter (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .request(walk_unlink_request & {LANES{!succ_loaded_any && !succ_hold}}),
-      .grant  (walk_unlink_grant)
-  );
+  // Register unlinks go together when their queues and record banks differ.
+  // A register successor is the tail or none, so only the predecessor can be
+  // written to a bank. A walker yields to the walkers ahead of it in rotating
+  // order that it meets, whether or not they are granted, so no grant waits on
+  // another, and the first requester is always granted.
+  localparam LANE_W = $clog2(LANES);
 
-  wire unlink = |walk_unlink;
-  reg [QUEUE_W-1:0] unlink_queue;
-  reg unlink_pred_valid;
-  reg [CELL_W-1:0] unlink_pred_cell;
-  reg [REC_W-1:0] unlink_pred_record;
-  reg unlink_succ_valid;
-  reg [CELL_W-1:0] unlink_succ_cell;
-  reg [REC_W-1:0] unlink_succ_record;
+  wire [ LANES-1:0] unlink_offer = walk_unlink_request & {LANES{!succ_loaded_any && !succ_hold}};
+  reg  [LANE_W-1:0] unlink_lead_reg;
+  reg  [ LANES-1:0] unlink_first;
+  reg  [ LANES-1:0] unlink_yield;
+  reg  [LANE_W-1:0] unlink_first_lane;
 
-  always @* begin
-    unlink_queue       = {QUEUE_W{1'b0}};
-    unlink_pred_valid  = 1'b0;
-    unlink_pred_cell   = {CELL_W{1'b0}};
-    unlink_pred_record = {REC_W{1'b0}};
-    unlink_succ_valid  = 1'b0;
-    unlink_succ_cell   = {CELL_W{1'b0}};
-    unlink_succ_record = {REC_W{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      if (walk_unlink[i]) begin
-        unlink_queue       = walk_queue[i*QUEUE_W+:QUEUE_W];
-        unlink_pred_valid  = walk_pred_valid[i];
-        unlink_pred_cell   = walk_pred_cell[i*CELL_W+:CELL_W];
-        unlink_pred_record = walk_pred_record[i*REC_W+:REC_W];
-        unlink_succ_valid  = walk_succ_valid[i];
-        unlink_succ_cell   = walk_succ_cell[i*CELL_W+:CELL_W];
-        unlink_succ_record = walk_succ_record[i*REC_W+:REC_W];
+  always @* begin : unlink_grant
+    integer lane_index;
+    integer other;
+    reg [LANE_W-1:0] rank;
+    reg [LANE_W-1:0] other_rank;
+    reg ahead;
+    reg meets;
+    unlink_first_lane = {LANE_W{1'b0}};
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      rank = lane_index[LANE_W-1:0] - unlink_lead_reg;
+      unlink_first[lane_index] = unlink_offer[lane_index];
+      unlink_yield[lane_index] = 1'b0;
+      for (other = 0; other < LANES; other = other + 1) begin
+        other_rank = other[LANE_W-1:0] - unlink_lead_reg;
+        ahead = unlink_offer[other] && (other_rank < rank);
+        meets = (walk_queue[other*QUEUE_W+:QUEUE_W] == walk_queue[lane_index*QUEUE_W+:QUEUE_W]) ||
+            (walk_pred_write[other] && walk_pred_write[lane_index] &&
+            (walk_pred_bank[other*BANK_W+:BANK_W] ==
+            walk_pred_bank[lane_index*BANK_W+:BANK_W]));
+        if (ahead) unlink_first[lane_index] = 1'b0;
+        if (ahead && meets) unlink_yield[lane_index] = 1'b1;
       end
+      if (unlink_first[lane_index]) unlink_first_lane = lane_index[LANE_W-1:0];
+    end
+  end
+
+  assign walk_unlink_grant = unlink_offer & ~unlink_yield;
+
+  // the lane after the first granted one leads next
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      unlink_lead_reg <= {LANE_W{1'b0}};
+    end else if (|unlink_offer) begin
+      unlink_lead_reg <= unlink_first_lane + 1'b1;
     end
   end
 
@@ -516,14 +536,13 @@ module sbm_link_mem #(
       .splice_first_count (splice_first_count),
       .splice_last_count  (splice_last_count),
       .splice_length      (splice_length),
-      .unlink             (unlink),
-      .unlink_queue       (unlink_queue),
-      .unlink_pred_valid  (unlink_pred_valid),
-      .unlink_pred_cell   (unlink_pred_cell),
-      .unlink_pred_record (unlink_pred_record),
-      .unlink_succ_valid  (unlink_succ_valid),
-      .unlink_succ_cell   (unlink_succ_cell),
-      .unlink_succ_record (unlink_succ_record),
+      .unlink             (walk_unlink),
+      .unlink_pred_valid  (walk_pred_valid),
+      .unlink_pred_cell   (walk_pred_cell),
+      .unlink_pred_record (walk_pred_record),
+      .unlink_succ_valid  (walk_succ_valid),
+      .unlink_succ_cell   (walk_succ_cell),
+      .unlink_succ_record (walk_succ_record),
       .walk_queue         (walk_queue),
       .walk_present       (walk_present),
       .walk_head_cell     (walk_head_cell),

@@ -22,14 +22,13 @@ module sbm_link_queues #(
     input wire [`SBM_RUN_COUNT_W-1:0] splice_last_count,
     input wire [      `SBM_LEN_W-1:0] splice_length,
 
-    input wire                    unlink,
-    input wire [`SBM_QUEUE_W-1:0] unlink_queue,
-    input wire                    unlink_pred_valid,
-    input wire [      CELL_W-1:0] unlink_pred_cell,
-    input wire [       REC_W-1:0] unlink_pred_record,
-    input wire                    unlink_succ_valid,
-    input wire [      CELL_W-1:0] unlink_succ_cell,
-    input wire [       REC_W-1:0] unlink_succ_record,
+    input wire [       `SBM_PIPES-1:0] unlink,
+    input wire [       `SBM_PIPES-1:0] unlink_pred_valid,
+    input wire [`SBM_PIPES*CELL_W-1:0] unlink_pred_cell,
+    input wire [ `SBM_PIPES*REC_W-1:0] unlink_pred_record,
+    input wire [       `SBM_PIPES-1:0] unlink_succ_valid,
+    input wire [`SBM_PIPES*CELL_W-1:0] unlink_succ_cell,
+    input wire [ `SBM_PIPES*REC_W-1:0] unlink_succ_record,
 
     input  wire [`SBM_PIPES*`SBM_QUEUE_W-1:0] walk_queue,
     output wire [             `SBM_PIPES-1:0] walk_present,
@@ -181,51 +180,116 @@ module sbm_link_queues #(
     end
   endgenerate
 
-  // unlink of an evicted span: head advance is never on the same queue
-  wire [CELL_W-1:0] unlink_head = head_cell_reg[unlink_queue];
-  wire [REC_W-1:0] unlink_head_record = head_record_reg[unlink_queue*REC_W+:REC_W];
-  wire [CELL_W-1:0] unlink_tail = tail_cell_reg[unlink_queue];
-  wire [REC_W-1:0] unlink_tail_record = tail_record_reg[unlink_queue*REC_W+:REC_W];
-  // no start is pending on a walked queue, so its head and tail are live packets
-  wire pred_is_head = unlink_pred_valid && (unlink_pred_cell == unlink_head);
-  wire succ_is_tail = unlink_succ_valid && (unlink_succ_cell == unlink_tail);
-  wire [REC_W-1:0] pred_record = set_next(
-      pred_is_head ? unlink_head_record : unlink_pred_record, unlink_succ_cell
-  );
-  wire [REC_W-1:0] succ_record = set_prev(
-      succ_is_tail ? unlink_tail_record : unlink_succ_record, unlink_pred_cell
-  );
-  wire write_pred = unlink && unlink_pred_valid && !pred_is_head && unlink_succ_valid;
-  wire write_succ = unlink && unlink_succ_valid && !succ_is_tail && unlink_pred_valid;
+  // unlinks of evicted spans, each on the queue of its walker, where head
+  // advance never runs
+  wire [       LANES-1:0] unlink_present;
+  wire [LANES*CELL_W-1:0] unlink_new_head;
+  wire [ LANES*REC_W-1:0] unlink_new_head_record;
+  wire [LANES*CELL_W-1:0] unlink_new_tail;
+  wire [ LANES*REC_W-1:0] unlink_new_tail_record;
+  wire [       LANES-1:0] write_pred;
+  wire [       LANES-1:0] write_succ;
+  wire [ LANES*REC_W-1:0] pred_record;
+  wire [ LANES*REC_W-1:0] succ_record;
+  wire [       LANES-1:0] unlink_spliced;
 
-  reg unlink_present;
-  reg [CELL_W-1:0] unlink_new_head;
-  reg [REC_W-1:0] unlink_new_head_record;
-  reg [CELL_W-1:0] unlink_new_tail;
-  reg [REC_W-1:0] unlink_new_tail_record;
+  genvar lane;
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_unlink
+      wire [QUEUE_W-1:0] queue = walk_queue[lane*QUEUE_W+:QUEUE_W];
+      wire [CELL_W-1:0] head = walk_head_cell[lane*CELL_W+:CELL_W];
+      wire [REC_W-1:0] head_record = walk_head_record[lane*REC_W+:REC_W];
+      wire [CELL_W-1:0] tail = walk_tail_cell[lane*CELL_W+:CELL_W];
+      wire [REC_W-1:0] tail_record = walk_tail_record[lane*REC_W+:REC_W];
+      wire pred_valid = unlink_pred_valid[lane];
+      wire [CELL_W-1:0] pred_cell = unlink_pred_cell[lane*CELL_W+:CELL_W];
+      wire succ_valid = unlink_succ_valid[lane];
+      wire [CELL_W-1:0] succ_cell = unlink_succ_cell[lane*CELL_W+:CELL_W];
 
-  always @* begin
-    unlink_present         = unlink_pred_valid || unlink_succ_valid;
-    unlink_new_head        = unlink_head;
-    unlink_new_head_record = unlink_head_record;
-    unlink_new_tail        = unlink_tail;
-    unlink_new_tail_record = unlink_tail_record;
-    if (!unlink_pred_valid) begin
-      unlink_new_head        = unlink_succ_cell;
-      unlink_new_head_record = succ_record;
-    end else if (pred_is_head) begin
-      unlink_new_head_record = pred_record;
+      // no start is pending on a walked queue, so its head and tail are live packets
+      wire pred_is_head = pred_valid && (pred_cell == head);
+      wire succ_is_tail = succ_valid && (succ_cell == tail);
+      wire [REC_W-1:0] pred_linked = set_next(
+          pred_is_head ? head_record : unlink_pred_record[lane*REC_W+:REC_W], succ_cell
+      );
+      wire [REC_W-1:0] succ_linked = set_prev(
+          succ_is_tail ? tail_record : unlink_succ_record[lane*REC_W+:REC_W], pred_cell
+      );
+
+      reg [CELL_W-1:0] new_head;
+      reg [REC_W-1:0] new_head_record;
+      reg [CELL_W-1:0] new_tail;
+      reg [REC_W-1:0] new_tail_record;
+
+      always @* begin
+        new_head        = head;
+        new_head_record = head_record;
+        new_tail        = tail;
+        new_tail_record = tail_record;
+        if (!pred_valid) begin
+          new_head        = succ_cell;
+          new_head_record = succ_linked;
+        end else if (pred_is_head) begin
+          new_head_record = pred_linked;
+        end
+        if (!succ_valid) begin
+          new_tail        = pred_cell;
+          new_tail_record = pred_linked;
+        end else if (succ_is_tail) begin
+          new_tail_record = succ_linked;
+        end
+      end
+
+      assign unlink_present[lane] = pred_valid || succ_valid;
+      assign unlink_new_head[lane*CELL_W+:CELL_W] = new_head;
+      assign unlink_new_head_record[lane*REC_W+:REC_W] = new_head_record;
+      assign unlink_new_tail[lane*CELL_W+:CELL_W] = new_tail;
+      assign unlink_new_tail_record[lane*REC_W+:REC_W] = new_tail_record;
+      assign write_pred[lane] = unlink[lane] && pred_valid && !pred_is_head && succ_valid;
+      assign write_succ[lane] = unlink[lane] && succ_valid && !succ_is_tail && pred_valid;
+      assign pred_record[lane*REC_W+:REC_W] = pred_linked;
+      assign succ_record[lane*REC_W+:REC_W] = succ_linked;
+      assign unlink_spliced[lane] = unlink[lane] && (queue == splice_queue);
     end
-    if (!unlink_succ_valid) begin
-      unlink_new_tail        = unlink_pred_cell;
-      unlink_new_tail_record = pred_record;
-    end else if (succ_is_tail) begin
-      unlink_new_tail_record = succ_record;
+  endgenerate
+
+  // queue registers left by the unlinks, at most one lane a queue
+  reg [QUEUES-1:0] unlink_hit;
+  reg [QUEUES-1:0] unlink_hit_present;
+  reg [CELL_W-1:0] unlink_hit_head[0:QUEUES-1];
+  reg [QUEUES*REC_W-1:0] unlink_hit_head_record;
+  reg [CELL_W-1:0] unlink_hit_tail[0:QUEUES-1];
+  reg [QUEUES*REC_W-1:0] unlink_hit_tail_record;
+
+  always @* begin : unlink_by_queue
+    integer queue;
+    integer index;
+    reg select;
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      unlink_hit[queue] = 1'b0;
+      unlink_hit_present[queue] = 1'b0;
+      unlink_hit_head[queue] = {CELL_W{1'b0}};
+      unlink_hit_head_record[queue*REC_W+:REC_W] = {REC_W{1'b0}};
+      unlink_hit_tail[queue] = {CELL_W{1'b0}};
+      unlink_hit_tail_record[queue*REC_W+:REC_W] = {REC_W{1'b0}};
+      for (index = 0; index < LANES; index = index + 1) begin
+        select = unlink[index] && (walk_queue[index*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0]);
+        unlink_hit[queue] = unlink_hit[queue] | select;
+        unlink_hit_present[queue] = unlink_hit_present[queue] | (unlink_present[index] & select);
+        unlink_hit_head[queue] = unlink_hit_head[queue] |
+            (unlink_new_head[index*CELL_W+:CELL_W] & {CELL_W{select}});
+        unlink_hit_head_record[queue*REC_W+:REC_W] = unlink_hit_head_record[queue*REC_W+:REC_W] |
+            (unlink_new_head_record[index*REC_W+:REC_W] & {REC_W{select}});
+        unlink_hit_tail[queue] = unlink_hit_tail[queue] |
+            (unlink_new_tail[index*CELL_W+:CELL_W] & {CELL_W{select}});
+        unlink_hit_tail_record[queue*REC_W+:REC_W] = unlink_hit_tail_record[queue*REC_W+:REC_W] |
+            (unlink_new_tail_record[index*REC_W+:REC_W] & {REC_W{select}});
+      end
     end
   end
 
   // splice after the tail left by this cycle's head advance and unlink
-  wire from_unlink = unlink && (unlink_queue == splice_queue);
+  wire from_unlink = |unlink_spliced;
   wire from_detach = detach_apply[splice_queue];
 
   reg before_present;
@@ -234,13 +298,39 @@ module sbm_link_queues #(
   reg [CELL_W-1:0] before_tail;
   reg [REC_W-1:0] before_tail_record;
 
+  // state left by the unlink on the spliced queue, from the one lane there
+  reg spliced_present;
+  reg [CELL_W-1:0] spliced_head;
+  reg [REC_W-1:0] spliced_head_record;
+  reg [CELL_W-1:0] spliced_tail;
+  reg [REC_W-1:0] spliced_tail_record;
+
+  always @* begin
+    spliced_present     = 1'b0;
+    spliced_head        = {CELL_W{1'b0}};
+    spliced_head_record = {REC_W{1'b0}};
+    spliced_tail        = {CELL_W{1'b0}};
+    spliced_tail_record = {REC_W{1'b0}};
+    for (i = 0; i < LANES; i = i + 1) begin
+      spliced_present = spliced_present | (unlink_present[i] & unlink_spliced[i]);
+      spliced_head = spliced_head |
+          (unlink_new_head[i*CELL_W+:CELL_W] & {CELL_W{unlink_spliced[i]}});
+      spliced_head_record = spliced_head_record |
+          (unlink_new_head_record[i*REC_W+:REC_W] & {REC_W{unlink_spliced[i]}});
+      spliced_tail = spliced_tail |
+          (unlink_new_tail[i*CELL_W+:CELL_W] & {CELL_W{unlink_spliced[i]}});
+      spliced_tail_record = spliced_tail_record |
+          (unlink_new_tail_record[i*REC_W+:REC_W] & {REC_W{unlink_spliced[i]}});
+    end
+  end
+
   always @* begin
     if (from_unlink) begin
-      before_present     = unlink_present;
-      before_head        = unlink_new_head;
-      before_head_record = unlink_new_head_record;
-      before_tail        = unlink_new_tail;
-      before_tail_record = unlink_new_tail_record;
+      before_present     = spliced_present;
+      before_head        = spliced_head;
+      before_head_record = spliced_head_record;
+      before_tail        = spliced_tail;
+      before_tail_record = spliced_tail_record;
     end else if (from_detach) begin
       before_present     = detach_present[splice_queue];
       before_head        = detach_head_cell[splice_queue*CELL_W+:CELL_W];
@@ -306,10 +396,10 @@ module sbm_link_queues #(
       detach_wait_reg <= {QUEUES{1'b0}};
       for (i = 0; i < QUEUES; i = i + 1) splice_seq_reg[i] <= {SEQ_W{1'b0}};
     end else begin
-      present_reg     <= (present_reg & ~detach_apply) | (detach_present & detach_apply);
-      pending_reg     <= (pending_reg & ~detach_apply) | granted;
+      present_reg     <= (present_reg & ~detach_apply & ~unlink_hit) |
+          (detach_present & detach_apply) | (unlink_hit_present & unlink_hit);
+      pending_reg <= (pending_reg & ~detach_apply) | granted;
       detach_wait_reg <= detach_grant;
-      if (unlink) present_reg[unlink_queue] <= unlink_present;
       if (splice) begin
         present_reg[splice_queue]    <= 1'b1;
         splice_seq_reg[splice_queue] <= splice_seq + 1'b1;
@@ -328,11 +418,13 @@ module sbm_link_queues #(
         detach_bank_reg[i] <= detach_addr[i*CELL_W+CHUNK_SHIFT+:BANK_W];
       end
     end
-    if (unlink) begin
-      head_cell_reg[unlink_queue] <= unlink_new_head;
-      head_record_reg[unlink_queue*REC_W+:REC_W] <= unlink_new_head_record;
-      tail_cell_reg[unlink_queue] <= unlink_new_tail;
-      tail_record_reg[unlink_queue*REC_W+:REC_W] <= unlink_new_tail_record;
+    for (i = 0; i < QUEUES; i = i + 1) begin
+      if (unlink_hit[i]) begin
+        head_cell_reg[i] <= unlink_hit_head[i];
+        head_record_reg[i*REC_W+:REC_W] <= unlink_hit_head_record[i*REC_W+:REC_W];
+        tail_cell_reg[i] <= unlink_hit_tail[i];
+        tail_record_reg[i*REC_W+:REC_W] <= unlink_hit_tail_record[i*REC_W+:REC_W];
+      end
     end
     if (splice) begin
       tail_cell_reg[splice_queue] <= splice_first_cell;
@@ -348,8 +440,28 @@ module sbm_link_queues #(
     end
   end
 
-  // record banks, writes in order: pred, succ, old tail
-  wire [2:0] push = {write_old_tail, write_succ, write_pred};
+  // record banks, writes in order: pred and succ of every lane, old tail
+  localparam PUSHES = 2 * LANES + 1;
+
+  wire [PUSHES-1:0] push;
+  wire [PUSHES*CELL_W-1:0] push_cell;
+  wire [PUSHES*REC_W-1:0] push_record;
+
+  generate
+    for (lane = 0; lane < LANES; lane = lane + 1) begin : g_push
+      assign push[2*lane] = write_pred[lane];
+      assign push[2*lane+1] = write_succ[lane];
+      assign push_cell[2*lane*CELL_W+:CELL_W] = unlink_pred_cell[lane*CELL_W+:CELL_W];
+      assign push_cell[(2*lane+1)*CELL_W+:CELL_W] = unlink_succ_cell[lane*CELL_W+:CELL_W];
+      assign push_record[2*lane*REC_W+:REC_W] = pred_record[lane*REC_W+:REC_W];
+      assign push_record[(2*lane+1)*REC_W+:REC_W] = succ_record[lane*REC_W+:REC_W];
+    end
+  endgenerate
+
+  assign push[PUSHES-1] = write_old_tail;
+  assign push_cell[(PUSHES-1)*CELL_W+:CELL_W] = before_tail;
+  assign push_record[(PUSHES-1)*REC_W+:REC_W] = old_tail_record;
+
   // walk reads wait for room, because an unlink may follow in the next cycle
   wire [LANES-1:0] walk_read_request_room = walk_read_request & {LANES{record_room}};
 
@@ -357,13 +469,14 @@ module sbm_link_queues #(
       .CELL_W     (CELL_W),
       .REC_W      (REC_W),
       .BANK_W     (BANK_W),
-      .WRITE_DEPTH(WRITE_DEPTH)
+      .WRITE_DEPTH(WRITE_DEPTH),
+      .PUSHES     (PUSHES)
   ) u_records (
       .clk           (clk),
       .rst_n         (rst_n),
       .push          (push),
-      .push_cell     ({before_tail, unlink_succ_cell, unlink_pred_cell}),
-      .push_record   ({old_tail_record, succ_record, pred_record}),
+      .push_cell     (push_cell),
+      .push_record   (push_record),
       .write_room    (record_room),
       .detach_request(detach_request),
       .detach_addr   (detach_addr),
@@ -376,7 +489,6 @@ module sbm_link_queues #(
   );
 
   // views for the walkers, each of its own queue
-  genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_view
       wire [QUEUE_W-1:0] queue = walk_queue[lane*QUEUE_W+:QUEUE_W];

@@ -4,15 +4,16 @@ module sbm_link_records #(
     parameter CELL_W      = 16,
     parameter REC_W       = 34 + 4 * CELL_W,
     parameter BANK_W      = `SBM_LINK_BANK_W(CELL_W),
-    parameter WRITE_DEPTH = 8
+    parameter WRITE_DEPTH = 8,
+    parameter PUSHES      = 3
 ) (
     input wire clk,
     input wire rst_n,
 
-    input  wire [         2:0] push,
-    input  wire [3*CELL_W-1:0] push_cell,
-    input  wire [ 3*REC_W-1:0] push_record,
-    output wire                write_room,
+    input  wire [       PUSHES-1:0] push,
+    input  wire [PUSHES*CELL_W-1:0] push_cell,
+    input  wire [ PUSHES*REC_W-1:0] push_record,
+    output wire                     write_room,
 
     input  wire [       `SBM_QUEUES-1:0] detach_request,
     input  wire [`SBM_QUEUES*CELL_W-1:0] detach_addr,
@@ -33,8 +34,8 @@ module sbm_link_records #(
   localparam CHUNK_SHIFT = `SBM_CHUNK_SHIFT;
   localparam PTR_W = $clog2(WRITE_DEPTH);
   localparam COUNT_W = PTR_W + 1;
-  localparam PUSHES = 3;
-  // one splice and one unlink, plus a splice between a read and its unlink
+  // One splice and the unlink writing the bank, plus a splice between a read
+  // and its unlink. Unlinks of one cycle write distinct banks.
   localparam [COUNT_W-1:0] ROOM_LIMIT = WRITE_DEPTH - 4;
 
   wire [BANKS*QUEUES-1:0] bank_detach_grant;

@@ -2,7 +2,8 @@
 
 module sbm_link_mem_checker #(
     parameter NUM_CELLS = 65536,
-    parameter CELL_W    = $clog2(NUM_CELLS)
+    parameter CELL_W    = $clog2(NUM_CELLS),
+    parameter BANK_W    = 4
 ) (
     input logic                     clk,
     input logic                     rst_n,
@@ -19,6 +20,11 @@ module sbm_link_mem_checker #(
     input logic [              3:0] walk_succ_read,
     input logic [              3:0] walk_succ_loaded,
     input logic [              3:0] walk_unlink_request,
+    input logic [              3:0] unlink_offer,
+    input logic [              3:0] walk_unlink_grant,
+    input logic [              3:0] walk_pred_valid,
+    input logic [              3:0] walk_succ_valid,
+    input logic [     4*CELL_W-1:0] walk_pred_cell,
     input logic [              3:0] lm_walk_done,
     input logic [              3:0] po_walk_valid,
     input logic [              3:0] lm_walk_ready,
@@ -72,11 +78,11 @@ module sbm_link_mem_checker #(
     end
   end
 
-  // one unlink a cycle, and one successor read only in a cycle without an unlink
+  // one successor read only in a cycle without an unlink, and its unlink alone
   wire [LANES-1:0] succ_granted = walk_record_grant & walk_succ_read;
 
-  a_one_unlink :
-  assert property ($onehot0(lm_walk_done));
+  a_loaded_unlink_alone :
+  assert property (|walk_succ_loaded |-> lm_walk_done == walk_succ_loaded);
   a_record_granted :
   assert property ((walk_record_grant & ~walk_record_request) == '0);
   a_one_succ_read :
@@ -102,7 +108,41 @@ module sbm_link_mem_checker #(
     end
   end
 
+  // A register unlink yields only to an offered walker ahead of it, and the
+  // first walker leads next, so it is granted within four offered cycles.
+  int unlink_yields[LANES];
+
+  always @(posedge clk) begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (!rst_n || !walk_unlink_request[lane] || walk_unlink_grant[lane]) unlink_yields[lane] <= 0;
+      else unlink_yields[lane] <= unlink_yields[lane] + int'(unlink_offer[lane]);
+    end
+  end
+
+  // a register unlink is held back only by another on its queue or its record bank
+  wire [LANES-1:0] pred_write = walk_pred_valid & walk_succ_valid;
+  logic [LANES-1:0] unlink_blocked;
+
+  always_comb begin
+    for (int lane = 0; lane < LANES; lane++) begin
+      unlink_blocked[lane] = 1'b0;
+      for (int other = 0; other < LANES; other++) begin
+        if (other != lane && unlink_offer[other] &&
+            (walk_queue[other*6+:6] == walk_queue[lane*6+:6] ||
+            (pred_write[lane] && pred_write[other] &&
+            walk_pred_cell[other*CELL_W+`SBM_CHUNK_SHIFT+:BANK_W] ==
+            walk_pred_cell[lane*CELL_W+`SBM_CHUNK_SHIFT+:BANK_W])))
+          unlink_blocked[lane] = 1'b1;
+      end
+    end
+  end
+
   for (genvar lane = 0; lane < LANES; lane++) begin : g_succ
+    a_unlink_held_for_cause :
+    assert property (unlink_offer[lane] && !walk_unlink_grant[lane] |-> unlink_blocked[lane]);
+    a_unlink_yields :
+    assert property (unlink_offer[lane] |-> unlink_yields[lane] < LANES - 1 ||
+        walk_unlink_grant[lane]);
     a_succ_turns :
     assert property (succ_pending[lane] |-> succ_turns[lane] < SUCC_TURNS);
     a_succ_unlink_bound :
@@ -157,7 +197,8 @@ module sbm_link_mem_checker #(
 endmodule
 
 module sbm_link_queues_checker #(
-    parameter CELL_W = 16
+    parameter CELL_W = 16,
+    parameter BANK_W = 4
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -169,8 +210,10 @@ module sbm_link_queues_checker #(
     input logic [63:0] detach_wait_reg,
     input logic [63:0] detach_request,
     input logic [63:0] detach_grant,
-    input logic        unlink,
-    input logic [ 5:0] unlink_queue,
+    input logic [ 3:0] unlink,
+    input logic [23:0] walk_queue,
+    input logic [ 8:0] push,
+    input logic [9*CELL_W-1:0] push_cell,
     input logic        splice,
     input logic [ 5:0] splice_queue,
     input logic [ 7:0] occ_start_valid,
@@ -200,14 +243,36 @@ module sbm_link_queues_checker #(
   default disable iff (!rst_n);
 
   // head advance and unlink never meet on one queue
-  a_detach_unlink_apart :
-  assert property (unlink |-> !detach_apply[unlink_queue]);
-  a_unlink_no_pending :
-  assert property (unlink |-> !pending_reg[unlink_queue]);
-  a_unlink_present :
-  assert property (unlink |-> present_reg[unlink_queue]);
-  a_unlink_under_claim :
-  assert property (unlink |-> po_queue_busy[unlink_queue]);
+  for (genvar lane = 0; lane < 4; lane++) begin : g_unlink
+    wire [5:0] queue = walk_queue[lane*6+:6];
+
+    a_detach_unlink_apart :
+    assert property (unlink[lane] |-> !detach_apply[queue]);
+    a_unlink_no_pending :
+    assert property (unlink[lane] |-> !pending_reg[queue]);
+    a_unlink_present :
+    assert property (unlink[lane] |-> present_reg[queue]);
+    a_unlink_under_claim :
+    assert property (unlink[lane] |-> po_queue_busy[queue]);
+
+    // unlinks of one cycle are on distinct queues and write distinct record banks
+    for (genvar other = lane + 1; other < 4; other++) begin : g_other
+      a_unlink_queues_apart :
+      assert property (unlink[lane] && unlink[other] |-> queue != walk_queue[other*6+:6]);
+      for (genvar slot = 0; slot < 2; slot++) begin : g_slot
+        for (genvar other_slot = 0; other_slot < 2; other_slot++) begin : g_other_slot
+          a_unlink_banks_apart :
+          assert property (push[2*lane+slot] && push[2*other+other_slot] |->
+              bank_of(push_cell[(2*lane+slot)*CELL_W+:CELL_W]) !=
+              bank_of(push_cell[(2*other+other_slot)*CELL_W+:CELL_W]));
+        end
+      end
+    end
+  end
+
+  function automatic logic [BANK_W-1:0] bank_of(input logic [CELL_W-1:0] address);
+    return address[`SBM_CHUNK_SHIFT+:BANK_W];
+  endfunction
 
   // a head is offered only when it is the queue's settled oldest packet
   a_head_valid :
@@ -313,6 +378,10 @@ module sbm_link_records_checker #(
         {bank_walk_grant[bank*LANES+:LANES], bank_detach_grant[bank*64+:64]}
     ));
 
+    // one unlink writes a bank in a cycle, beside the old tail of a splice
+    a_pushes_per_bank :
+    assert property (bank_push_count[bank*COUNT_W+:COUNT_W] <= 3);
+
     // a bank's write queue never overflows
     a_write_fits :
     assert property (bank_count[bank*COUNT_W+:COUNT_W] + bank_push_count[bank*COUNT_W+:COUNT_W]
@@ -386,10 +455,14 @@ endmodule
 
 bind sbm_link_mem sbm_link_mem_checker #(
     .NUM_CELLS(NUM_CELLS),
-    .CELL_W   (CELL_W)
+    .CELL_W   (CELL_W),
+    .BANK_W   (BANK_W)
 ) u_checker (.*);
 
-bind sbm_link_queues sbm_link_queues_checker #(.CELL_W(CELL_W)) u_queues_checker (.*);
+bind sbm_link_queues sbm_link_queues_checker #(
+    .CELL_W(CELL_W),
+    .BANK_W(BANK_W)
+) u_queues_checker (.*);
 
 bind sbm_link_walk sbm_link_walk_checker #(.CELL_W(CELL_W)) u_walk_checker (.*);
 

@@ -10,6 +10,8 @@ module tb #(
   localparam int NUM_PIPES = 4;
   localparam int NUM_PORTS = 8;
   localparam int NUM_QUEUES = 64;
+  localparam int QUEUE_BITS = $clog2(NUM_QUEUES);
+  localparam int RECORD_WRITES = 2 * NUM_PIPES + 1;
   localparam int MAX_CELLS = 72;
   localparam int MAX_LENGTH = 9216;
   localparam int VERDICT_LATENCY = 4;
@@ -1369,11 +1371,12 @@ module tb #(
     int address;
     int writer;
     if (rst_n) begin
-      for (int slot = 0; slot < 3; slot++) begin
+      // two writes a lane (predecessor, successor), then the splice's old tail
+      for (int slot = 0; slot < RECORD_WRITES; slot++) begin
         if (dut.link_mem.u_queues.u_records.push[slot]) begin
           address = dut.link_mem.u_queues.u_records.push_cell[slot*CELL_W+:CELL_W];
-          writer = (slot == 2) ? dut.link_mem.u_queues.splice_queue :
-              dut.link_mem.u_queues.unlink_queue;
+          writer = (slot == RECORD_WRITES - 1) ? dut.link_mem.u_queues.splice_queue :
+              dut.link_mem.u_queues.walk_queue[slot/2*QUEUE_BITS+:QUEUE_BITS];
           if (cell_state[address] != CELL_FREE && packets[cell_owner[address]].queue != writer)
             check(0, $sformatf(
                   "record write %0d of queue %0d to cell %0d, which belongs to packet %0d of queue %0d",

@@ -27,6 +27,7 @@ module sbm_link_mem_formal #(
   localparam int CELLS = NUM_CELLS;
   localparam int LANES = 4;
   localparam int READERS = LANES + 2;
+  localparam int PUSHES = 2 * LANES + 1;
   localparam int LEN_W = `SBM_LEN_W;
   localparam int SEQ_W = `SBM_SEQ_W;
   localparam int GHOST_SEQ_W = 5;
@@ -288,15 +289,11 @@ module sbm_link_mem_formal #(
   wire [        63:0] present = dut.u_queues.present_reg;
   wire [        63:0] pending = dut.u_queues.pending_reg;
   wire [        63:0] detach_apply = dut.u_queues.detach_apply;
-  wire                unlink = dut.u_queues.unlink;
-  wire [         5:0] unlink_queue = dut.u_queues.unlink_queue;
-  wire [         2:0] record_push = dut.u_queues.push;
-  wire [  CELL_W-1:0] push_pred_cell = dut.u_queues.unlink_pred_cell;
-  wire [   REC_W-1:0] push_pred_record = dut.u_queues.pred_record;
-  wire [  CELL_W-1:0] push_succ_cell = dut.u_queues.unlink_succ_cell;
-  wire [   REC_W-1:0] push_succ_record = dut.u_queues.succ_record;
-  wire [  CELL_W-1:0] push_tail_cell = dut.u_queues.before_tail;
-  wire [   REC_W-1:0] push_tail_record = dut.u_queues.old_tail_record;
+  wire [   LANES-1:0] unlink = dut.u_queues.unlink;
+  wire [ LANES*6-1:0] unlink_queue = dut.u_queues.walk_queue;
+  wire [  PUSHES-1:0] record_push = dut.u_queues.push;
+  wire [PUSHES*CELL_W-1:0] push_cell = dut.u_queues.push_cell;
+  wire [ PUSHES*REC_W-1:0] push_record = dut.u_queues.push_record;
   // record reads: the walkers', and the head advances of both queues
   wire [READERS-1:0] record_read = {
     dut.u_queues.detach_grant[QUEUE_B],
@@ -621,17 +618,11 @@ module sbm_link_mem_formal #(
       read_wait_reg <= read_valid && !lm_read_ready[0];
 
       // record writes as queued, in queue order
-      if (record_push[0]) begin
-        shadow_record[push_pred_cell]  <= push_pred_record;
-        shadow_written[push_pred_cell] <= 1'b1;
-      end
-      if (record_push[1]) begin
-        shadow_record[push_succ_cell]  <= push_succ_record;
-        shadow_written[push_succ_cell] <= 1'b1;
-      end
-      if (record_push[2]) begin
-        shadow_record[push_tail_cell]  <= push_tail_record;
-        shadow_written[push_tail_cell] <= 1'b1;
+      for (int slot = 0; slot < PUSHES; slot++) begin
+        if (record_push[slot]) begin
+          shadow_record[push_cell[slot*CELL_W+:CELL_W]]  <= push_record[slot*REC_W+:REC_W];
+          shadow_written[push_cell[slot*CELL_W+:CELL_W]] <= 1'b1;
+        end
       end
       for (int reader = 0; reader < READERS; reader++) begin
         read_check_reg[reader] <= record_read[reader];
@@ -707,7 +698,7 @@ module sbm_link_mem_formal #(
         if (lm_walk_done[lane]) begin
           assert (walk_open_reg[lane]);
           assert (named_left_reg[lane] == '0 && beyond_left_reg[lane] == '0);
-          assert (unlink && unlink_queue == queue_of(walk_queue_reg[lane]));
+          assert (unlink[lane] && unlink_queue[lane*6+:6] == queue_of(walk_queue_reg[lane]));
         end
       end
 
@@ -718,13 +709,19 @@ module sbm_link_mem_formal #(
         end
       end
 
-      // one unlink a cycle, apart from the head advance of its queue
-      assert ((lm_walk_done & (lm_walk_done - 1'b1)) == '0 && unlink == (lm_walk_done != '0));
-      if (unlink) begin
-        assert (!pending[unlink_queue]);
-        assert (!(start_request[0] && unlink_queue == QUEUE_A));
-        assert (!(start_request[1] && unlink_queue == QUEUE_B));
-        assert (!detach_apply[unlink_queue]);
+      // unlinks on distinct queues, apart from the head advance of their queues
+      assert (unlink == lm_walk_done);
+      for (int lane = 0; lane < LANES; lane++) begin
+        for (int other = lane + 1; other < LANES; other++) begin
+          if (unlink[lane] && unlink[other])
+            assert (unlink_queue[lane*6+:6] != unlink_queue[other*6+:6]);
+        end
+        if (unlink[lane]) begin
+          assert (!pending[unlink_queue[lane*6+:6]]);
+          assert (!(start_request[0] && unlink_queue[lane*6+:6] == QUEUE_A));
+          assert (!(start_request[1] && unlink_queue[lane*6+:6] == QUEUE_B));
+          assert (!detach_apply[unlink_queue[lane*6+:6]]);
+        end
       end
 `endif
 
@@ -796,12 +793,21 @@ module sbm_link_mem_formal #(
     dut.g_walk[0].u_walk.state_reg == 4'd1 && dut.g_walk[0].u_walk.detach_busy
   };
 
+  wire [LANES-1:0] unlink_spliced = dut.u_queues.unlink_spliced;
+  wire [LANES-1:0] succ_is_tail = {
+    dut.u_queues.g_unlink[3].succ_is_tail,
+    dut.u_queues.g_unlink[2].succ_is_tail,
+    dut.u_queues.g_unlink[1].succ_is_tail,
+    dut.u_queues.g_unlink[0].succ_is_tail
+  };
+
   always @* begin
     if (!init_reg && rst_n) begin
-      cover (splice && unlink && splice_queue == unlink_queue);
+      cover (splice && (|unlink_spliced));
       cover (splice && detach_apply[splice_queue]);
-      cover (splice && (|detach_apply) && unlink);
-      cover (unlink && dut.u_queues.succ_is_tail && splice && splice_queue == unlink_queue);
+      cover (splice && (|detach_apply) && (|unlink));
+      cover (|(unlink_spliced & succ_is_tail));
+      cover ((unlink & (unlink - 1'b1)) != '0);
       for (int lane = 0; lane < LANES; lane++) begin
         cover (lm_evict_packet_valid[lane] && !evict_named[lane] &&
                evict_cells[lane] > beyond_left_reg[lane]);

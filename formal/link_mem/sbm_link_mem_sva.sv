@@ -51,16 +51,12 @@ module sbm_link_mem_sva #(
     input logic [        15:0] splice_seq  [64],
 
     input logic [63:0] detach_apply,
-    input logic        unlink,
-    input logic [5:0] unlink_queue,
+    input logic [ 3:0] unlink,
+    input logic [23:0] unlink_queue,
 
-    input logic [       2:0] record_push,
-    input logic [CELL_W-1:0] push_pred_cell,
-    input logic [ REC_W-1:0] push_pred_record,
-    input logic [CELL_W-1:0] push_succ_cell,
-    input logic [ REC_W-1:0] push_succ_record,
-    input logic [CELL_W-1:0] push_tail_cell,
-    input logic [ REC_W-1:0] push_tail_record,
+    input logic [        8:0] record_push,
+    input logic [9*CELL_W-1:0] push_cell,
+    input logic [ 9*REC_W-1:0] push_record,
     input logic [         3:0] unlink_request,
     input logic [         3:0] unlink_grant,
     input logic [         3:0] read_held,
@@ -156,6 +152,7 @@ module sbm_link_mem_sva #(
   int                meet_splice_unlink = 0;
   int                meet_splice_detach = 0;
   int                meet_all = 0;
+  int                unlinks_together = 0;
   int                walks_together = 0;
   int                evictions_together = 0;
   int                unlinks_held = 0;
@@ -364,17 +361,11 @@ module sbm_link_mem_sva #(
       end
 
       // record writes as queued, in queue order
-      if (record_push[0]) begin
-        shadow_record[push_pred_cell]  <= push_pred_record;
-        shadow_written[push_pred_cell] <= 1'b1;
-      end
-      if (record_push[1]) begin
-        shadow_record[push_succ_cell]  <= push_succ_record;
-        shadow_written[push_succ_cell] <= 1'b1;
-      end
-      if (record_push[2]) begin
-        shadow_record[push_tail_cell]  <= push_tail_record;
-        shadow_written[push_tail_cell] <= 1'b1;
+      for (int slot = 0; slot < 9; slot++) begin
+        if (record_push[slot]) begin
+          shadow_record[push_cell[slot*CELL_W+:CELL_W]]  <= push_record[slot*REC_W+:REC_W];
+          shadow_written[push_cell[slot*CELL_W+:CELL_W]] <= 1'b1;
+        end
       end
       // reads: the head advances by queue, then the walkers by lane
       for (int reader = 0; reader < QUEUES + LANES; reader++) begin
@@ -411,9 +402,12 @@ module sbm_link_mem_sva #(
       end
 
       // counts
-      if (splice && unlink && splice_queue == unlink_queue) meet_splice_unlink++;
+      for (int lane = 0; lane < LANES; lane++) begin
+        if (splice && unlink[lane] && splice_queue == unlink_queue[lane*6+:6]) meet_splice_unlink++;
+      end
       if (splice && detach_apply[splice_queue]) meet_splice_detach++;
-      if (splice && (|detach_apply) && unlink) meet_all++;
+      if (splice && (|detach_apply) && (|unlink)) meet_all++;
+      if ($countones(unlink) > 1) unlinks_together++;
       if ($countones(walk_open) > 1) walks_together++;
       if ($countones(lm_evict_packet_valid) > 1) evictions_together++;
       if (unlink_request & ~unlink_grant) unlinks_held++;
@@ -582,18 +576,26 @@ module sbm_link_mem_sva #(
         beyond_left[lane] == '0);
 
     a_unlink_walk_queue :
-    assert property (lm_walk_done[lane] |-> unlink && unlink_queue == walk_queue[lane]);
+    assert property (lm_walk_done[lane] |-> unlink[lane] &&
+        unlink_queue[lane*6+:6] == walk_queue[lane]);
+
+    // unlinks apart from starts and head advance of their queues, and from each other
+    a_unlink_no_start :
+    assert property (unlink[lane] |-> !pending[unlink_queue[lane*6+:6]] &&
+        !granted[unlink_queue[lane*6+:6]]);
+
+    a_unlink_apart :
+    assert property (unlink[lane] |-> !detach_apply[unlink_queue[lane*6+:6]]);
+
+    for (genvar other = lane + 1; other < LANES; other++) begin : g_other
+      a_unlink_queues_apart :
+      assert property (unlink[lane] && unlink[other] |->
+          unlink_queue[lane*6+:6] != unlink_queue[other*6+:6]);
+    end
   end
 
-  // one unlink a cycle, with head advance and splice
-  a_unlink_one :
-  assert property ($onehot0(lm_walk_done) && (unlink == (lm_walk_done != '0)));
-
-  a_unlink_no_start :
-  assert property (unlink |-> !pending[unlink_queue] && !granted[unlink_queue]);
-
-  a_unlink_apart :
-  assert property (unlink |-> !detach_apply[unlink_queue]);
+  a_unlink_done :
+  assert property (unlink == lm_walk_done);
 
   // record reads return what was written
   for (genvar lane = 0; lane < LANES; lane++) begin : g_read
@@ -631,12 +633,13 @@ module sbm_link_mem_sva #(
              walks_together, evictions_together, "evictions");
     $display("link memory checker: %0d unlinks held behind another, %0d successor reads held",
              unlinks_held, reads_held);
+    $display("link memory checker: %0d cycles with two or more unlinks", unlinks_together);
     $display("link memory checker: %0d cycles with two or more record reads of walkers",
              reads_together);
     $display("link memory checker: at most %0d evictions in one cycle", evictions_most);
     if (walks < 100 || evictions < 100 || meet_splice_unlink < 10 || meet_splice_detach < 10 ||
         meet_all < 1 || walks_together < 100 || evictions_together < 10 || unlinks_held < 10 ||
-        reads_held < 10 || reads_together < 10)
+        reads_held < 10 || reads_together < 10 || unlinks_together < 10)
       $error("link memory checker: too few walks, evictions or meetings");
   end
 
@@ -687,14 +690,10 @@ bind sbm_link_mem sbm_link_mem_sva #(
     .splice_seq           (u_queues.splice_seq_reg),
     .detach_apply         (u_queues.detach_apply),
     .unlink               (u_queues.unlink),
-    .unlink_queue         (u_queues.unlink_queue),
+    .unlink_queue         (u_queues.walk_queue),
     .record_push          (u_queues.push),
-    .push_pred_cell       (u_queues.unlink_pred_cell),
-    .push_pred_record     (u_queues.pred_record),
-    .push_succ_cell       (u_queues.unlink_succ_cell),
-    .push_succ_record     (u_queues.succ_record),
-    .push_tail_cell       (u_queues.before_tail),
-    .push_tail_record     (u_queues.old_tail_record),
+    .push_cell            (u_queues.push_cell),
+    .push_record          (u_queues.push_record),
     .unlink_request       (walk_unlink_request),
     .unlink_grant         (walk_unlink_grant),
     .read_held            (read_held),

@@ -326,6 +326,8 @@ module tb_link_mem;
   int walks_widest = 0;
   int events_parallel = 0;
   int events_widest = 0;
+  int unlinks_parallel = 0;
+  int unlinks_widest = 0;
 
   // cells
   function automatic void return_cell(int slot);
@@ -719,6 +721,8 @@ module tb_link_mem;
     end
     if ($countones(walker_busy) > 1) walks_parallel++;
     if ($countones(walker_busy) > walks_widest) walks_widest = $countones(walker_busy);
+    if ($countones(lm_walk_done) > 1) unlinks_parallel++;
+    if ($countones(lm_walk_done) > unlinks_widest) unlinks_widest = $countones(lm_walk_done);
     if ($countones(dut.link_grant) > 1) link_parallel++;
     if ($countones(dut.link_grant) > link_widest) link_widest = $countones(dut.link_grant);
 
@@ -1629,6 +1633,9 @@ module tb_link_mem;
              walks_parallel, events_parallel, events_widest);
     $display("link ram: %0d cycles with two or more accesses, at most %0d in one cycle",
              link_parallel, link_widest);
+    $display("unlinks: %0d cycles with two or more, at most %0d in one cycle", unlinks_parallel,
+             unlinks_widest);
+    check(unlinks_parallel > 100 && unlinks_widest >= 3, "unlinks never applied side by side");
     check(link_parallel > 1000 && link_widest >= 4, "link ram accesses never ran side by side");
     check(walk_waits > 0, "no walk waited for a head advance");
     check(walks_parallel > 1000 && walks_widest == 4, "walks never ran on all four lanes at once");
