@@ -228,6 +228,16 @@ Test                         What it covers
                              the same packets again and must stay full for ``START_WINDOW``
                              cycles without an event, with the occupancy and push-out
                              registers matching, before claims on them follow.
+``free_port_contention``     Ports 0 to 3 start full of 72-cell packets that share chunks,
+                             then every pipe sends an arrival in every cycle, half of them of
+                             one to three cells, to ports 4 to 7 and 0 to 3 in turn for eight
+                             rounds of 500 cycles, with dequeue on several ports. Claims evict
+                             whole packets, so evicted runs wait for the free port while
+                             dequeue runs and allocations go on. Counted from the ports, every
+                             round needs an eviction event per 100 cycles, and the whole run
+                             25 evicted runs, 40 dequeued runs, 250 allocated cells and 10
+                             cycles with evicted runs waiting, a dequeue run and an allocation
+                             per 100 cycles.
 ============================ ===================================================================
 
 Corner cases of the requirements

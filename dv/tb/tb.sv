@@ -1325,6 +1325,7 @@ module tb #(
   `include "sbm_tb_tests.svh"
   `include "sbm_tb_lane_tests.svh"
   `include "sbm_tb_dispatch_tests.svh"
+  `include "sbm_tb_free_tests.svh"
 
   initial begin
     s_desc_valid = 0;
@@ -1359,6 +1360,7 @@ module tb #(
     wait_initialization();
     if (is_lane_test(test_name)) run_lane_test(test_name);
     else if (is_dispatch_test(test_name)) run_dispatch_test(test_name);
+    else if (is_free_test(test_name)) run_free_test(test_name);
     else run_test(test_name);
     model_finish();
     print_statistics();
