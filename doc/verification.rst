@@ -552,9 +552,10 @@ assertions in ``make formal-sim``, on random legal stimulus at 256 cells.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 52 one-line faults drawn across the units
+``dv/mutants/mutants.tsv`` holds 55 one-line faults drawn across the units
 (admission 6, occupancy 7, free cells 7, address tree 1, tree pipe 5, link
-memory 12, push-out 7, dequeue 4, registers 2, statistics 1). They are
+memory 12, push-out 10, dequeue 4, registers 2, statistics 1). These are
+deliberate test bugs. They are
 applied to copies of the RTL by ``make mutants`` and run against the named
 test, which must fail. ``dv/mutants/README.rst`` gives the rules. A survivor
 counts only when its proof in ``dv/mutants/equivalence/`` shows it
