@@ -696,14 +696,16 @@ Known weaknesses
 * The ideal model has no commit latency, so in the short run it holds
   packets that the block has not yet linked, and the block answers more
   requests empty. Most of the short run's shortfall comes from that.
-* In ``target_fragmentation_uniform_full`` 51.14 % of the measured
+* In ``target_fragmentation_uniform_full`` 53.07 % of the measured
   arrivals met a full buffer, just above the validity limit of half, so
   the buffer hovers near full. A lower dequeue load was not run.
-* The full-size rows of ``make targets`` for throughput and uniform
-  fragmentation were run before the dispatcher issued several walks a
-  cycle and before the faster walks. The skewed and Zipfian full-size
-  figures come from the earlier set-up with dequeue at 70 %.
-* The ingress figure at full size is summed over nine rounds. The cycles
+* The full-size rows of ``make targets`` were run before the link memory
+  applied several unlinks a cycle.
+* In ``target_ingress_full`` every policy drop (816,802) is an arrival that
+  the exact policy would have admitted by push-out. The model accepts them
+  as legal within its bounds.
+* The ingress figure at full size is summed over its rounds (11 in the
+  last run). The cycles
   that refill and drain the buffer between rounds are not counted.
 * A queue that takes no commits can name at most its 32 tracked packets,
   because the window is refilled only from the tracked list. Once they are

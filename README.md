@@ -109,13 +109,13 @@ installs missing packages and calls the test command.
 | Verdict latency | exactly 4 cycles on each of 12,967 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
 | Priority inversions, three-class mix | 0.00 % of 1,320 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.38 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
 | Ingress ready, 129-byte push-out load | 22.60 % of 40,000 cycles at 1,024 cells, 73 % of arrivals pushing out (target 99.9 % of 1,000,000); 4.63 % on the single-walk design | `make test` (`target_ingress_short`) |
-| Ingress ready, full size and length | 33.37 % of 1,000,000 cycles at 65,536 cells, 46.2 % of 1,334,804 arrivals pushing out and the rest dropped by the policy (target 99.9 %); 7.03 % on the single-walk design | `make targets` (`target_ingress_full`) |
+| Ingress ready, full size and length | 39.10 % of 1,000,000 cycles at 65,536 cells in 11 rounds, 47.8 % of 1,563,940 arrivals pushing out and the rest dropped by the policy (target 99.9 %), run before unlinks were applied several a cycle; 33.37 % before the dispatcher issued several walks a cycle, 7.03 % on the single-walk design | `make targets` (`target_ingress_full`) |
 | Ingress ready, 64-byte line rate | 19.80 % of 20,000 cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
 | Hot queue of one-cell packets | 0.183 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.113 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make test` (`hot_queue_129`, `hot_queue_64`, listed known failures) |
 | Throughput against the ideal model | 21.1 % short over 50,000 cycles at 1,024 cells (36,412 cells delivered against 46,158; target within 1 % either way) | `make test` (`target_throughput_short`) |
 | Fragmentation overhead | skewed 0.0 % of 52,824 arrivals and uniform 0.0 % of 18,724, over 150 bursts at 1,024 cells with 99.6 % and 97.5 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
-| Throughput against the ideal model, full size | 0.16 % short of the ideal model over 1,000,000 cycles at 65,536 cells (1,124,216 cells delivered against 1,125,966; target within 1 % either way), run before the dispatcher issued several walks a cycle and before the faster walks | `make targets` (`target_throughput_full`) |
-| Fragmentation overhead, full size | uniform 0.0000 % of 158,272 arrivals over 3,000 bursts at 65,536 cells, 51.1 % of them meeting a full buffer (target 0.5 %), run before the dispatcher and walk changes. Skewed 0.0000 % of 204,044 arrivals and Zipfian 0.0000 % of 185,072 (target 0.2 %), from the earlier set-up with dequeue at 70 % | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
+| Throughput against the ideal model, full size | 0.86 % short of the ideal model over 1,000,000 cycles at 65,536 cells (1,137,278 cells delivered against 1,147,158; target within 1 % either way), run before unlinks were applied several a cycle | `make targets` (`target_throughput_full`) |
+| Fragmentation overhead, full size | uniform 0.0000 % of 164,912 arrivals (target 0.5 %), skewed 0.0000 % of 308,812 and Zipfian 0.0000 % of 186,212 (target 0.2 %), each over 3,000 bursts at 65,536 cells with 53.1 %, 82.4 % and 63.8 % of arrivals meeting a full buffer, run before unlinks were applied several a cycle | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
 | Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -604 ps `link_mem`, -15 ps `free_cells`. The other five units meet the clock | `make synth` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
 | Cells, registers, area, full size | 2,168,713 cells, 173,090 registers, 819,891 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
@@ -127,8 +127,9 @@ The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
 [doc/synthesis.rst](doc/synthesis.rst). The figures of `make test` come from
 its short runs at 1,024 cells. The full-size rows of `make targets` (65,536
-cells, about 1,000,000 cycles each) were run on the present four-lane design,
-each in 22 to 83 minutes on a loaded machine. The 1,024-cell rows of
+cells, about 1,000,000 cycles each) were run on the four-lane design with
+the dispatcher of several walks a cycle, before the link memory applied
+several unlinks a cycle, each in 27 to 74 minutes on a loaded machine. The 1,024-cell rows of
 `make targets` were not repeated after the link memory was banked. No layout
 (`make pnr`) has been run. `make synth` builds the block unit by unit,
 because the whole block in one run did not fit beside other work in the
@@ -141,8 +142,9 @@ machine's memory.
 | Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy`, `link_mem` and `free_cells` by 745, 604 and 15 ps (doc/synthesis.rst). A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
 | Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
-| Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 51.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
-| Victim class outside the inversion mix | Measured as the testbench's inversion share, the push-outs of the full-size runs differ in victim class from the exact policy in 56.6 % of push-outs in `target_ingress_full` and 15 to 18 % in the throughput and fragmentation runs, with no victim-port deviation. Target 3 is measured only on its three-class mix, where it is met. |
+| Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
+| Victim class outside the inversion mix | Measured as the testbench's inversion share, the push-outs of the full-size runs differ in victim class from the exact policy in 56.0 % of push-outs in `target_ingress_full` and 5.6 to 10.2 % in the throughput and fragmentation runs, with no victim-port deviation. Target 3 is measured only on its three-class mix, where it is met. |
+| Policy drops under push-out load | In `target_ingress_full` every one of the 816,802 policy drops is an arrival that the exact policy would have admitted by push-out. A claim beyond a queue's window holds the later claims of that queue until its report, and the decisions drop what they cannot name (R-3). |
 | Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. No test reaches this. A change that counts the packets spliced after the claim instead failed the link memory's unit testbench with four lanes and was not kept. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
