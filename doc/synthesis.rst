@@ -185,6 +185,16 @@ after the pop hold was added to it. Its worst slack went from -130 ps to
 the same slack, cells, registers and area as before, ``link_mem``, ``pushout``
 and ``csr`` as in their last runs after their changes.
 
+After this run the link memory was changed to apply the unlinks of walkers
+on different queues and record banks in one cycle. ``make
+synth-unit-link_mem`` then gave -639 ps worst slack (total -3,731,481 ps),
+419,144 cells, 41,376 registers and 593,784 um2. Its worst path runs from the
+queue number of walk 0 through the unlink grant, which compares the queues
+and predecessor banks of the four walkers, and the head and tail update of
+that queue, into the write queue of record bank 15 (53 levels). The table
+above, the totals and the path tables below keep the figures of the
+``make synth`` run.
+
 The tool's layout estimate misses the clock only in ``admit``, by 9,391 ps.
 It puts the other units between 7 ps (``pushout``) and 1,051 ps
 (``dequeue``) inside the clock, also those whose timed slack above is
