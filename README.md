@@ -153,7 +153,7 @@ machine's memory.
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
-| CI time | `.ci/run` took 55 minutes (3,269 s) on a clean clone on this machine (8 cores), against the half-hour aim. Lint and the test stage took about 20 minutes, formal and formal-sim about 8, mutants about 10 and coverage about 21. |
+| CI time | `.ci/run` took 34 minutes (2,042 s) on a clean clone on this machine (8 cores), against the half-hour aim. Lint and the test stage took about 10 minutes, formal and formal-sim about 9, mutants about 4 and coverage about 11. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
-| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (422 of 423) and 100 % of branch points (674 of 674) of the RTL, and all 36 cover points (dv/coverage/README.rst). |
+| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (431 of 432) and 100 % of branch points (678 of 678) of the RTL, and all 36 cover points (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
