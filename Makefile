@@ -13,6 +13,7 @@ include tools/tools.mk
 include formal/formal.mk
 include dv/tests/targets.mk
 include dv/coverage/coverage.mk
+include dv/model/loop/loop.mk
 
 TOP ?= sbm_top
 BUILDS := po dt
