@@ -187,6 +187,13 @@ struct model {
 
   struct snapshot history[HISTORY];
 
+  /* uncovered straddler cells before their reports, and the part of them that
+     the exact policy would already have spent */
+  int pending_surplus;
+  int pending_spent;
+  int first_decision;
+  int last_decision;
+
   int counts[COUNTS];
   int errors_since_tick;
   char error[1024];
@@ -756,6 +763,7 @@ static void beyond_mark(int cycle, int queue, int cells) {
     claimed_add(index);
     remaining -= packet->covered;
     if (remaining == 0) below = packet->cells - packet->covered;
+    model->pending_surplus += packet->cells - packet->covered;
   }
   if (remaining > 0) {
     fail(cycle, "model: queue %d has %d beyond cells that no packet holds", queue, remaining);
@@ -798,6 +806,34 @@ static void press(int cycle, const struct sbm_decide_arrival *arrival, int victi
   }
 }
 
+/* reservations held back from an arrival, U less its own share */
+static int held_back(const struct sbm_decide_state *state, const struct sbm_decide_arrival *arrival) {
+  int target = arrival->port * CLASSES + arrival->cls;
+  int held = 0;
+  int q;
+  for (q = 0; q < QUEUES; q++) held += max_int(0, state->lag_resv[q % CLASSES] - state->queue[q].lag_len);
+  return held - max_int(0, state->lag_resv[arrival->cls] - state->queue[target].lag_len);
+}
+
+/*
+  The exact policy takes packets whole, so a straddler's uncovered cells are
+  free at its claim and not at its report. A push-out or policy drop that
+  these cells would have admitted is an inversion of its own kind, and the
+  cells it would have used are not offered again.
+*/
+static void surplus_deviation(const struct sbm_decide_result *result, int free_before, int hidden) {
+  int spare = model->pending_surplus - model->pending_spent;
+  int free_exact = free_before + spare;
+  int visible = free_exact - hidden;
+  if (spare <= 0 || result->cells == 0) return;
+  if (result->code != ADMIT_PUSHOUT && result->code != DROP_POLICY) return;
+  if (visible > free_exact) visible = free_exact;
+  if (visible < result->cells) return;
+  if (result->code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_SURPLUS_EVICTIONS]++;
+  else if (result->ideal_code != ADMIT_PUSHOUT) model->counts[SBM_COUNT_DEVIATING_DROPS]++;
+  model->pending_spent += min_int(spare, result->cells - result->visible);
+}
+
 static void decide_packet(int cycle, int index, int *surplus_before) {
   struct packet *packet;
   struct sbm_decide_arrival arrival;
@@ -805,6 +841,8 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   int window_before[CLASSES];
   int victim;
   int port;
+  int free_before;
+  int hidden;
   int c;
 
   packet = &model->packets[index];
@@ -814,6 +852,8 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   port = 0;
   for (c = 0; c < CLASSES; c++) window_before[c] = 0;
   victim = victim_before(&arrival);
+  free_before = model->state.free_cells;
+  hidden = held_back(&model->state, &arrival);
   if (model->state.pushout) {
     /* the victim port is not known yet, so keep every window count */
     static int counts_before[QUEUES];
@@ -829,12 +869,18 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   packet->decided = 1;
 
   model->counts[SBM_COUNT_VERDICTS]++;
+  if (model->first_decision < 0) model->first_decision = cycle;
+  model->last_decision = cycle;
   if (model->state.pushout && result.deficit > 0) press(cycle, &arrival, victim);
+  if (model->state.pushout) surplus_deviation(&result, free_before, hidden);
   if (result.visible > 0 && *surplus_before > 0 && result.code != DROP_MALFORMED)
     model->counts[SBM_COUNT_SURPLUS_REUSE]++;
   if (result.code == ADMIT || result.code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_ADMITTED_CELLS] += result.cells;
   if (result.code == DROP_POLICY) model->counts[SBM_COUNT_POLICY_DROPS]++;
-  if (result.code == DROP_POLICY && result.ideal_code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_DROP_DEVIATIONS]++;
+  if (result.code == DROP_POLICY && result.ideal_code == ADMIT_PUSHOUT) {
+    model->counts[SBM_COUNT_DROP_DEVIATIONS]++;
+    model->counts[SBM_COUNT_DEVIATING_DROPS]++;
+  }
 
   if (result.code == ADMIT_PUSHOUT) {
     model->counts[SBM_COUNT_PUSHOUT_VERDICTS]++;
@@ -974,6 +1020,8 @@ static void report_apply(int cycle, int index) {
   }
   queue->beyond -= packet->covered;
   if (surplus > 0) {
+    model->pending_surplus -= surplus;
+    if (model->pending_spent > model->pending_surplus) model->pending_spent = model->pending_surplus;
     queue->len -= surplus;
     queue->elig -= surplus;
     queue->cells_below -= surplus;
@@ -1104,6 +1152,10 @@ void sbm_model_reset(void) {
   int k;
   if (!model) return;
   memset(model->counts, 0, sizeof model->counts);
+  model->pending_surplus = 0;
+  model->pending_spent = 0;
+  model->first_decision = -1;
+  model->last_decision = -1;
   memset(&model->state, 0, sizeof model->state);
   model->state.pushout = model->pushout;
   model->state.free_cells = model->num_cells;
@@ -1380,6 +1432,25 @@ int sbm_model_tick(int cycle) {
   }
 }
 
+static double share(int part, int whole) { return whole == 0 ? 0.0 : 100.0 * part / whole; }
+
+/* inversions of every kind since reset, as counts and as shares of the push-outs */
+static void inversion_report(void) {
+  int pushouts = model->counts[SBM_COUNT_PUSHOUT_VERDICTS];
+  int victim = model->counts[SBM_COUNT_INVERSIONS];
+  int surplus = model->counts[SBM_COUNT_SURPLUS_EVICTIONS];
+  int drops = model->counts[SBM_COUNT_DEVIATING_DROPS];
+  int span = sbm_model_count(SBM_COUNT_DECISION_CYCLES);
+  printf("RATIO inversions_by_kind %0.4f %% of %d push-outs: victim %d (%0.4f %%), surplus eviction %d "
+         "(%0.4f %%), deviating drop %d (%0.4f %%) of %d policy drops\n",
+         share(victim + surplus + drops, pushouts), pushouts, victim, share(victim, pushouts), surplus,
+         share(surplus, pushouts), drops, share(drops, pushouts), model->counts[SBM_COUNT_POLICY_DROPS]);
+  printf("RATIO decisions_per_cycle %0.4f, %d verdicts over decision cycles %d to %d\n",
+         span == 0 ? 0.0 : (double)model->counts[SBM_COUNT_VERDICTS] / span, model->counts[SBM_COUNT_VERDICTS],
+         model->first_decision, model->last_decision);
+  fflush(stdout);
+}
+
 int sbm_model_finish(int cycle) {
   int missing = 0;
   int shown = 0;
@@ -1400,6 +1471,7 @@ int sbm_model_finish(int cycle) {
   }
   model->counts[SBM_COUNT_PENDING_EVICTIONS] = missing;
   if (missing) fail(cycle, "%d expected evictions never seen:%s", missing, text);
+  if (model->pushout) inversion_report();
   {
     int errors = model->errors_since_tick;
     model->errors_since_tick = 0;
@@ -1417,6 +1489,8 @@ int sbm_model_count(int which) {
   int k;
   if (!model || which < 0 || which >= COUNTS) return 0;
   if (which == SBM_COUNT_FREE_CELLS) return model->state.free_cells;
+  if (which == SBM_COUNT_DECISION_CYCLES)
+    return model->first_decision < 0 ? 0 : model->last_decision - model->first_decision + 1;
   if (which == SBM_COUNT_PENDING_EVICTIONS) {
     for (k = 0; k < model->packet_capacity; k++)
       if (model->packets[k].state == NAMED || model->packets[k].state == BEYOND) sum++;

@@ -47,7 +47,8 @@ void sbm_model_evict(int cycle, int lane, int queue, int first_cell,
 /* end of cycle, non-zero for an error with its text in sbm_model_error() */
 int sbm_model_tick(int cycle);
 /* end of test, called after the last tick, checks that every expected
-   eviction has been seen */
+   eviction has been seen; the push-out build also prints its inversions by
+   kind and its decisions per cycle */
 int sbm_model_finish(int cycle);
 const char *sbm_model_error(void);
 
@@ -77,6 +78,14 @@ int sbm_model_count(int which);
 #define SBM_COUNT_DROP_DEVIATIONS 19
 /* named packets that entered their window by the refill */
 #define SBM_COUNT_REFILLED_CLAIMS 20
+/* push-outs that a straddler's uncovered cells, free at once in the exact
+   policy, would have admitted */
+#define SBM_COUNT_SURPLUS_EVICTIONS 21
+/* policy drops that the exact policy would push out or, with those cells,
+   admit */
+#define SBM_COUNT_DEVIATING_DROPS 22
+/* cycles from the first decision since reset to the last, both included */
+#define SBM_COUNT_DECISION_CYCLES 23
 
 /* exact state S(X) after the last processed decision cycle */
 int sbm_model_queue_len(int queue);

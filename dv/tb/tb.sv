@@ -1326,6 +1326,7 @@ module tb #(
   `include "sbm_tb_lane_tests.svh"
   `include "sbm_tb_dispatch_tests.svh"
   `include "sbm_tb_free_tests.svh"
+  `include "sbm_tb_policy_tests.svh"
 
   initial begin
     s_desc_valid = 0;
@@ -1361,6 +1362,7 @@ module tb #(
     if (is_lane_test(test_name)) run_lane_test(test_name);
     else if (is_dispatch_test(test_name)) run_dispatch_test(test_name);
     else if (is_free_test(test_name)) run_free_test(test_name);
+    else if (is_policy_test(test_name)) run_policy_test(test_name);
     else run_test(test_name);
     model_finish();
     print_statistics();
