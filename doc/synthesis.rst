@@ -191,9 +191,21 @@ synth-unit-link_mem`` then gave -639 ps worst slack (total -3,731,481 ps),
 419,144 cells, 41,376 registers and 593,784 um2. Its worst path runs from the
 queue number of walk 0 through the unlink grant, which compares the queues
 and predecessor banks of the four walkers, and the head and tail update of
-that queue, into the write queue of record bank 15 (53 levels). The table
-above, the totals and the path tables below keep the figures of the
-``make synth`` run.
+that queue, into the write queue of record bank 15 (53 levels).
+
+The free-cell manager was also changed after this run. The chunk count of
+each bank and the head and count of the ready list are selected from
+precomputed values by an AND-OR, and the cells of each merged run are
+registered before the credit sum. ``make synth-unit-free_cells`` then gave
++19 ps worst slack with no failing endpoint, 32,417 cells, 4,484 registers
+and 17,490 um2. Its worst path runs from port ``tr_alloc_queue`` through the
+allocator to port ``fc_alloc_grant`` (32 levels), timed against both port
+budgets. The pop hold path into ``list_count_reg`` meets the clock by
+489 ps, and the worst path between registers, from the read pointer of a
+free buffer through the pop hold to ``in_flight_reg``, by 190 ps.
+
+The table above, the totals and the path tables below keep the figures of
+the ``make synth`` run.
 
 The tool's layout estimate misses the clock only in ``admit``, by 9,391 ps.
 It puts the other units between 7 ps (``pushout``) and 1,051 ps
@@ -383,9 +395,9 @@ decision loop. The changes below would pipeline the failing paths.
 ``free_cells``, pop hold (-15 ps)
    The bank of the run at the head of a free buffer holds back the pop of
    that bank, and the pop read changes the chunk count of the bank in the
-   same cycle (31 levels, two endpoints). Keeping the bank of each buffer's
-   head run in a register, written on its push and pop, would take the
-   buffer's read multiplexer off the path.
+   same cycle (31 levels, two endpoints). Closed after the run by selecting
+   the new count from precomputed values, which takes the count's adder
+   off the path.
 
 ``csr`` met the clock once the compare of a reservation write with the buffer
 size moved to the access cycle, from the sum registered in the setup cycle

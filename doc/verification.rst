@@ -367,9 +367,11 @@ Testbench            What it checks
                      nothing eligible under it, and fails unless that start is answered empty
                      and the case was reached.
 ``tb_free_cells``    Free-cell manager against a cell scoreboard: every free cell in exactly one
-                     place, the exact ``fc_free_cells``, frees meeting the pop of their chunk,
-                     allocation of every cell after a full free, at 256, 1,024 and 4,096
-                     cells. The rates of the design notes are measured at 4,096 cells.
+                     place, the exact ``fc_free_cells``, two frees meeting the pop of their
+                     chunk, sixteen cells freed in one cycle, eight cells granted in every
+                     cycle of a window, allocation of every cell after a full free, at 256,
+                     1,024 and 4,096 cells. The rates of the design notes are measured at
+                     4,096 cells.
 ``tb_addr_tree``     Address tree with the free-cell manager: beats, packet order, two-cell beats,
                      backpressure, ``tree_afull`` at reset.
 ``tb_link_mem``      Link memory with the push-out engine against a queue model: appends,

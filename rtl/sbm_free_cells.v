@@ -250,9 +250,8 @@ module sbm_free_cells #(
 
   // bank operations: a pop, the frees merged into it or one chunk's frees
   reg [      BANKS-1:0] op_valid;
-  reg [    LOCAL_W-1:0] op_local       [0:BANKS-1];
-  reg [CHUNK_CELLS-1:0] op_mask        [0:BANKS-1];
-  reg [   CREDIT_W-1:0] accepted_cells;
+  reg [    LOCAL_W-1:0] op_local [0:BANKS-1];
+  reg [CHUNK_CELLS-1:0] op_mask  [0:BANKS-1];
 
   always @(*) begin
     for (bank_index = 0; bank_index < BANKS; bank_index = bank_index + 1) begin
@@ -267,11 +266,6 @@ module sbm_free_cells #(
           op_mask[bank_index]  = op_mask[bank_index] | source_mask[source];
         end
       end
-    end
-    accepted_cells = {CREDIT_W{1'b0}};
-    for (source = 0; source < SOURCES; source = source + 1) begin
-      if (merge_take[source])
-        accepted_cells = accepted_cells + {{(CREDIT_W - 3) {1'b0}}, source_cells[source]};
     end
   end
 
@@ -351,16 +345,17 @@ module sbm_free_cells #(
     end
   end
 
-  // the late one-hot count selects among precomputed sums
+  // The late one-hot count selects among precomputed sums. The select is written as an AND-OR,
+  // because synthesis turned the priority form back into an adder after the select.
   always @(*) begin
     ready_count_arrived = ready_count_reg + {{(READY_COUNT_W - 3) {1'b0}}, takes_arrived};
-    ready_head_next = ready_head_reg;
-    ready_count_next = ready_count_arrived;
-    for (port = 1; port <= POPS_MAX; port = port + 1) begin
-      if (pops_taken[port]) begin
-        ready_head_next  = ready_head_reg + port[READY_W-1:0];
-        ready_count_next = ready_count_arrived - port[READY_COUNT_W-1:0];
-      end
+    ready_head_next = {READY_W{1'b0}};
+    ready_count_next = {READY_COUNT_W{1'b0}};
+    for (port = 0; port <= POPS_MAX; port = port + 1) begin
+      ready_head_next = ready_head_next |
+          ({READY_W{pops_taken[port]}} & (ready_head_reg + port[READY_W-1:0]));
+      ready_count_next = ready_count_next |
+          ({READY_COUNT_W{pops_taken[port]}} & (ready_count_arrived - port[READY_COUNT_W-1:0]));
     end
   end
 
@@ -417,18 +412,33 @@ module sbm_free_cells #(
       .cells_granted (cells_granted)
   );
 
-  // credits, counted where the frees merge into the masks
-  reg [CREDIT_W-1:0] credit_reg[0:1];
-  reg [COUNT_W-1:0] free_cells_reg;
-  reg [3:0] granted_reg;
+  // Credits are counted where the frees merge into the masks. The cells of each merged run are
+  // registered before they are summed, to keep the adder off the merge path.
+  reg     [         2:0] merged_cells_reg[0:SOURCES-1];
+  reg     [CREDIT_W-1:0] accepted_cells;
+  reg     [CREDIT_W-1:0] credit_reg;
+  reg     [ COUNT_W-1:0] free_cells_reg;
+  reg     [         3:0] granted_reg;
+  integer                merged;
+
+  always @(*) begin
+    accepted_cells = {CREDIT_W{1'b0}};
+    for (merged = 0; merged < SOURCES; merged = merged + 1) begin
+      accepted_cells = accepted_cells + {{(CREDIT_W - 3) {1'b0}}, merged_cells_reg[merged]};
+    end
+  end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      credit_reg[0] <= {CREDIT_W{1'b0}};
-      credit_reg[1] <= {CREDIT_W{1'b0}};
+      for (merged = 0; merged < SOURCES; merged = merged + 1) begin
+        merged_cells_reg[merged] <= 3'd0;
+      end
+      credit_reg <= {CREDIT_W{1'b0}};
     end else begin
-      credit_reg[0] <= accepted_cells;
-      credit_reg[1] <= credit_reg[0];
+      for (merged = 0; merged < SOURCES; merged = merged + 1) begin
+        merged_cells_reg[merged] <= merge_take[merged] ? source_cells[merged] : 3'd0;
+      end
+      credit_reg <= accepted_cells;
     end
   end
 
@@ -441,7 +451,7 @@ module sbm_free_cells #(
       if (sweep_last) free_cells_reg <= NUM_CELLS[COUNT_W-1:0];
     end else begin
       granted_reg <= cells_granted;
-      free_cells_reg <= free_cells_reg + {{(COUNT_W - CREDIT_W) {1'b0}}, credit_reg[1]} -
+      free_cells_reg <= free_cells_reg + {{(COUNT_W - CREDIT_W) {1'b0}}, credit_reg} -
           {{(COUNT_W - 4) {1'b0}}, granted_reg};
     end
   end

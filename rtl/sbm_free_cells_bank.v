@@ -112,6 +112,21 @@ module sbm_free_cells_bank #(
   reg  [LOCAL_W-1:0] list_head_reg;
   reg  [LOCAL_W-1:0] list_tail_reg;
   reg  [COUNT_W-1:0] list_count_reg;
+  reg  [COUNT_W-1:0] list_count_next;
+
+  // The late pop read selects among precomputed counts, written as an AND-OR because synthesis
+  // folded a priority select back into an adder behind the pop read.
+  wire [COUNT_W-1:0] list_count_up = list_count_reg + 1'b1;
+  wire [COUNT_W-1:0] list_count_down = list_count_reg - 1'b1;
+
+  wire               count_up = list_push && !pop_read;
+  wire               count_down = pop_read && !list_push;
+
+  always @(*) begin
+    list_count_next = ({COUNT_W{count_up}} & list_count_up) |
+        ({COUNT_W{count_down}} & list_count_down) |
+        ({COUNT_W{!count_up && !count_down}} & list_count_reg);
+  end
 
   wire               list_write = sweep_write || list_push;
   wire [LOCAL_W-1:0] list_write_addr = sweep_write ? sweep_local : list_tail_reg;
@@ -142,7 +157,7 @@ module sbm_free_cells_bank #(
     end else begin
       if (pop_read) list_head_reg <= list_head_reg + 1'b1;
       if (list_push) list_tail_reg <= list_tail_reg + 1'b1;
-      list_count_reg <= list_count_reg + {{LOCAL_W{1'b0}}, list_push} - {{LOCAL_W{1'b0}}, pop_read};
+      list_count_reg <= list_count_next;
     end
   end
 

@@ -230,7 +230,7 @@ bind sbm_free_cells sbm_free_cells_checker #(
     .po_free_valid      (po_free_valid),
     .po_free_run        (po_free_run),
     .fc_po_free_ready   (fc_po_free_ready),
-    .credit_cells       (credit_reg[1]),
+    .credit_cells       (credit_reg),
     .fc_free_cells      (fc_free_cells),
     .pop_read           (pop_read),
     .pop_stage_valid_reg(pop_stage_valid_reg),

@@ -70,7 +70,7 @@ module tb_free_cells_bench #(
   );
 
   // cells merged into the masks, as the free count adds them
-  wire [5:0] credit_cells = dut.credit_reg[1];
+  wire [5:0] credit_cells = dut.credit_reg;
 
   // scoreboard
   cell_state_e state[NUM_CELLS];
@@ -122,6 +122,7 @@ module tb_free_cells_bench #(
   longint measure_cycles;
   longint measure_alloc;
   longint measure_free;
+  longint measure_short;
 
   always_comb begin
     for (int source = 0; source < 8; source++) begin
@@ -466,6 +467,7 @@ module tb_free_cells_bench #(
       measure_cycles++;
       measure_alloc += grants;
       measure_free += accepted_now;
+      if (grants != 2 * PIPES) measure_short++;
     end
 
     // new frees, some aimed at one chunk from several sources
@@ -638,6 +640,7 @@ module tb_free_cells_bench #(
     measure_cycles = 0;
     measure_alloc = 0;
     measure_free = 0;
+    measure_short = 0;
     measuring = 1'b1;
   endtask
 
@@ -751,6 +754,84 @@ module tb_free_cells_bench #(
     check_quiet();
   endtask
 
+  // Sixteen cells in one cycle: four whole chunks in four banks, each freed in two halves by two
+  // dequeue sources, so that every bank operation merges two frees.
+  task automatic sixteen_frees_one_cycle();
+    int chunks[$];
+    int taken[BANKS];
+    foreach (taken[bank]) taken[bank] = 0;
+    for (int chunk = 0; chunk < CHUNKS && chunks.size() < 4; chunk++) begin
+      if (!taken[chunk%BANKS] && state[chunk*4] == CELL_OWNED && state[chunk*4+1] == CELL_OWNED &&
+          state[chunk*4+2] == CELL_OWNED && state[chunk*4+3] == CELL_OWNED) begin
+        taken[chunk%BANKS] = 1;
+        chunks.push_back(chunk);
+      end
+    end
+    if (chunks.size() != 4) begin
+      fail("no four owned chunks in four banks");
+      return;
+    end
+    while (dut.list_nonempty != 0 || dut.in_flight_reg != 0) @(posedge clk);
+    for (int source = 0; source < 8; source++) begin
+      int first = chunks[source/2] * 4 + (source % 2) * 2;
+      for (int offset = 0; offset < 2; offset++) begin
+        state[first+offset] = CELL_FREEING;
+        own_remove(first + offset);
+      end
+      source_run[source]   <= {2'd1, CELL_W'(first)};
+      source_valid[source] <= 1'b1;
+    end
+    #1;
+    if (fc_dq_free_ready != 8'hff) fail($sformatf("only sources %b ready", fc_dq_free_ready));
+    @(posedge clk);
+    #1;
+    if (accepted_now != 16)
+      fail($sformatf("%0d cells accepted in one cycle, 16 offered", accepted_now));
+    if (dut.merge_take != 9'h0ff) fail($sformatf("only heads %b merged together", dut.merge_take));
+    for (int index = 0; index < 4; index++) begin
+      int bank = chunks[index] % BANKS;
+      if (!dut.op_valid[bank] || dut.op_mask[bank] != 4'b1111 ||
+          int'(dut.op_local[bank]) != chunks[index] / BANKS)
+        fail($sformatf("bank %0d merged %b for chunk %0d", bank, dut.op_mask[bank], chunks[index]));
+    end
+    max_credit = 0;
+    repeat (4) @(posedge clk);
+    if (max_credit != 16) fail($sformatf("at most %0d cells credited in one cycle", max_credit));
+    quiesce();
+    check_quiet();
+  endtask
+
+  // Eight cells every cycle, measured per cycle. Every cell is taken and then freed as whole
+  // chunks, so that no partial chunk is left in the lists, the ready buffer or an open chunk.
+  // Each pipe then asks for two cells of its own queue every cycle, in one packet that outlasts
+  // the window, and the first 16 cycles are not measured.
+  task automatic eight_every_cycle();
+    int window = NUM_CELLS / 32;
+    allocate_everything();
+    run_mode = 1;
+    free_percent = 100;
+    while (owned_list.size() != 0) @(posedge clk);
+    quiesce();
+    run_mode = 0;
+    check_quiet();
+
+    queue_mode = 2;
+    packet_cells = 2 * (window + 16) + 4;
+    alloc_percent = 100;
+    free_percent = 0;
+    repeat (16) @(posedge clk);
+    measure_start();
+    repeat (window) @(posedge clk);
+    measuring = 1'b0;
+    $display("[%0d cells] eight per cycle: %0d of %0d cycles short, %0d cells", NUM_CELLS,
+             measure_short, measure_cycles, measure_alloc);
+    if (measure_short != 0 || measure_alloc != 2 * PIPES * window)
+      fail($sformatf("%0d of %0d cycles granted fewer than eight cells", measure_short, window));
+    quiesce();
+    packet_cells = 0;
+    check_quiet();
+  endtask
+
   // frees of a chunk meet the pop of that chunk in its bank
   task automatic frees_meet_pop();
     int chunk = -1;
@@ -798,6 +879,18 @@ module tb_free_cells_bench #(
         int'(dut.pop_stage_local_reg[bank*LOCAL_W+:LOCAL_W]) != local_index ||
         !dut.merge_take[3] || !dut.merge_take[5])
       fail("frees of a chunk not merged into its pop");
+
+    // two stages later the pop leaves the bank with all four cells, and the chunk stays unlisted
+    repeat (2) @(posedge clk);
+    #1;
+    if (!dut.take_valid[bank] || int'(dut.take_local[bank*LOCAL_W+:LOCAL_W]) != local_index ||
+        dut.take_mask[bank*4+:4] != 4'b1111)
+      fail($sformatf("pop of chunk %0d taken with mask %b", chunk, dut.take_mask[bank*4+:4]));
+    @(posedge clk);
+    @(negedge clk);
+    #1;
+    if (mask_entry[chunk] != 5'b0 || in_list[chunk])
+      fail($sformatf("chunk %0d left as %b after its pop", chunk, mask_entry[chunk]));
     quiesce();
     check_quiet();
   endtask
@@ -911,10 +1004,16 @@ module tb_free_cells_bench #(
     fragmented_rate();
     phase("fragmented allocation");
 
+    eight_every_cycle();
+    phase("eight allocations every cycle");
+
     free_everything();
     allocate_everything();
     nine_runs_one_cycle();
     phase("nine runs in one cycle");
+
+    sixteen_frees_one_cycle();
+    phase("sixteen frees in one cycle");
 
     frees_meet_pop();
     phase("frees meet a pop");
