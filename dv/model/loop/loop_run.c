@@ -16,12 +16,15 @@
 #define WIRE_OVERHEAD 20
 #define EXIT_CHECK 2
 #define EXIT_MISMATCH 3
+#define CHAOS_LARGE 5
+#define REPORT_LATENCY 24
 
 enum length_mix {
     LENGTHS_FIXED,
     LENGTHS_STRESS,
     LENGTHS_JUMBO_SMALL,
-    LENGTHS_WIDE
+    LENGTHS_WIDE,
+    LENGTHS_CHAOS
 };
 
 enum class_mix {
@@ -35,7 +38,8 @@ enum port_mix {
     PORTS_UNIFORM,
     PORTS_FROM_TWO,
     PORTS_FROM_ONE,
-    PORTS_PHASES
+    PORTS_PHASES,
+    PORTS_CHAOS
 };
 
 enum fill_mode {
@@ -44,7 +48,9 @@ enum fill_mode {
     FILL_HOT,
     FILL_STRESS,
     FILL_SMALL_VICTIMS,
-    FILL_WIDE
+    FILL_WIDE,
+    FILL_CHAOS,
+    FILL_STRADDLE
 };
 
 typedef struct {
@@ -61,6 +67,33 @@ typedef struct {
     int check_ready;
     int check_inversions;
 } scenario;
+
+/* departures of a scenario from its base traffic */
+typedef struct {
+    const char *name;
+    const char *base;
+    int port;
+    int cls;
+    int victim_cells;
+    int alternate;
+    int egress_port;
+    double egress_rate;
+    int64_t jumbo_at;
+    int report_latency;
+    int seed_offset;
+    int64_t cycles;
+    const char *script;
+    int exact;
+    int budgets;
+    double fallback_budget;
+    int strict;
+} variant;
+
+/* base budgets a variant keeps */
+#define KEEP_DECISIONS 1
+#define KEEP_EVICTIONS 2
+#define KEEP_READY 4
+#define KEEP_ALL 7
 
 static const scenario scenarios[] = {
     {"target1", 129, LENGTHS_FIXED, CLASSES_ABOVE_ZERO, PORTS_UNIFORM, FILL_CLASS_ZERO, 0.0, 0, 1,
@@ -81,6 +114,45 @@ static const scenario scenarios[] = {
 
 #define SCENARIO_COUNT ((int)(sizeof scenarios / sizeof scenarios[0]))
 
+/* traffic that only the variants below run */
+static const scenario variant_bases[] = {
+    {"chaos", 0, LENGTHS_CHAOS, CLASSES_ALL, PORTS_CHAOS, FILL_CHAOS, 0.05, 1, 0, 0, 0, 0},
+    {"scripted", 0, LENGTHS_FIXED, CLASSES_TOP, PORTS_UNIFORM, FILL_STRADDLE, 0.0, 0, 0, 0, 0, 0},
+};
+
+/* a 72-cell arrival meets the full window above S, then a 2-cell class 0
+   arrival for port 0 follows (cycle:pipe:bytes:port:class) */
+static const char dr17_script[] = "0:0:9216:1:7,3:1:129:0:0";
+
+static const variant variants[] = {
+    {"own_port_drop", "hot_queue", 0, 0, 0, 0, -1, -1.0, -1, 0, 0, 0, NULL, 0, KEEP_DECISIONS,
+     -1.0, 1},
+    {"target1_3cell", "target1", -1, -1, 3, 0, -1, -1.0, -1, 0, 0, 0, NULL, 0, KEEP_ALL, -1.0, 1},
+    {"chaos1", "chaos", -1, -1, 0, 0, -1, -1.0, -1, 0, 0, 0, NULL, 0, KEEP_ALL, -1.0, 1},
+    {"chaos2", "chaos", -1, -1, 0, 0, -1, -1.0, -1, 0, 1, 0, NULL, 0, KEEP_ALL, -1.0, 1},
+    {"chaos3", "chaos", -1, -1, 0, 0, -1, -1.0, -1, 0, 2, 0, NULL, 0, KEEP_ALL, -1.0, 1},
+    {"hot_queue_jumbo", "hot_queue", -1, -1, 0, 1, 0, 0.5, 1000, 0, 0, 0, NULL, 0, 0, 1.0, 1},
+    {"late_report", "fallback_jumbo", -1, -1, 0, 0, 0, 0.5, -1, 300, 0, 0, NULL, 0, KEEP_ALL,
+     -1.0, 1},
+    {"dr17", "scripted", -1, -1, 0, 0, -1, -1.0, -1, 0, 0, 64, dr17_script, 1, 0, -1.0, 1},
+};
+
+#define VARIANT_COUNT ((int)(sizeof variants / sizeof variants[0]))
+
+/* scenarios that still fail, each with the reason, up to the empty entry */
+static const struct {
+    const char *name;
+    const char *reason;
+} known_failures[] = {
+    {NULL, NULL},
+};
+
+static const variant plain = {NULL, NULL, -1, -1, 0, 0, -1, -1.0, -1, 0, 0, 0, NULL, 0, KEEP_ALL,
+                              -1.0, 0};
+
+/* the variant of the scenario being run */
+static const variant *active = &plain;
+
 static const int stress_bytes[] = {64, 129, 576, 1500, 9216};
 static const int wide_bytes[] = {64, 65, 129, 200, 256, 576, 1500, 4000, 9000, 9216};
 static const int stress_classes[] = {0, 3, 7};
@@ -96,8 +168,7 @@ typedef struct {
     int report_latency;
     int delivery_latency;
     int read_out_latency;
-    int slack_guard;
-    int global_guard;
+    int guard_rate;
     double egress_rate;
     int verbose;
 } run_options;
@@ -136,6 +207,11 @@ typedef struct {
     int64_t bound_violations;
     int64_t alternation_breaks;
     int64_t dequeue_starts;
+    int64_t starts_refused;
+    int64_t extension_busy;
+    int64_t longest_refusal;
+    int most_straddlers;
+    int inexact;
     int64_t free_sum;
     int worst_latency;
     int mismatch;
@@ -166,9 +242,13 @@ static int cells_of(int bytes) { return (bytes + 127) >> 7; }
 
 static int pick_port(const scenario *sc, int64_t cycle, int64_t cycles)
 {
+    if (active->port >= 0)
+        return active->port;
     switch (sc->ports) {
     case PORTS_FROM_TWO:
         return 2 + random_below(6);
+    case PORTS_CHAOS:
+        return random_below(4) == 0 ? random_below(2) : 2 + random_below(6);
     case PORTS_FROM_ONE:
         return 1 + random_below(7);
     case PORTS_PHASES: {
@@ -198,6 +278,8 @@ static int pick_port(const scenario *sc, int64_t cycle, int64_t cycles)
 
 static int pick_class(const scenario *sc)
 {
+    if (active->cls >= 0)
+        return active->cls;
     switch (sc->classes) {
     case CLASSES_TOP:
         return LOOP_CLASSES - 1;
@@ -219,30 +301,77 @@ static int pick_bytes(const scenario *sc)
         return random_below(2) ? 9216 : 64;
     case LENGTHS_WIDE:
         return wide_bytes[random_below(COUNT_OF(wide_bytes))];
+    case LENGTHS_CHAOS: {
+        /* mostly small packets, 0.5 % large, half of them jumbo */
+        int pick = random_below(1000);
+        if (pick >= CHAOS_LARGE)
+            return random_below(4) ? 64 : 129 + random_below(300);
+        if (pick < CHAOS_LARGE / 2)
+            return 9216;
+        return 1 + random_below(9216);
+    }
     default:
         return sc->bytes;
     }
 }
 
+static void push_source(pipe_state *pipe, int index, int bytes, int port, int cls,
+                        uint64_t *sequence)
+{
+    int slot = (pipe->source_head + pipe->source_count++) % SOURCE_DEPTH;
+    loop_arrival *arrival = &pipe->source[slot];
+    memset(arrival, 0, sizeof *arrival);
+    arrival->pipe = index;
+    arrival->cells = cells_of(bytes);
+    arrival->port = port;
+    arrival->cls = cls;
+    arrival->sequence = (*sequence)++;
+}
+
+static void generate_script(pipe_state *pipe, int index, int64_t cycle, run_stats *stats,
+                            uint64_t *sequence)
+{
+    const char *cursor = active->script;
+    while (*cursor) {
+        long long at;
+        int source, bytes, port, cls, used = 0;
+        if (sscanf(cursor, "%lld:%d:%d:%d:%d%n", &at, &source, &bytes, &port, &cls, &used) != 5) {
+            fprintf(stderr, "loop_run: bad script at \"%s\"\n", cursor);
+            exit(1);
+        }
+        if (at == cycle && source == index && pipe->source_count < SOURCE_DEPTH) {
+            push_source(pipe, index, bytes, port, cls, sequence);
+            stats->offered++;
+        }
+        cursor += used;
+        if (*cursor == ',')
+            cursor++;
+    }
+}
+
+static int64_t jumbo_pending;
+
 static void generate(const scenario *sc, pipe_state *pipe, int index, int64_t cycle,
                      int64_t cycles, run_stats *stats, uint64_t *sequence)
 {
+    if (active->script) {
+        generate_script(pipe, index, cycle, stats, sequence);
+        return;
+    }
     while (pipe->next_time <= (double)cycle) {
         int bytes = pick_bytes(sc);
+        if (index == 0 && jumbo_pending >= 0 && cycle >= jumbo_pending) {
+            bytes = 9216;
+            jumbo_pending = -1;
+        }
         pipe->next_time += (bytes + WIRE_OVERHEAD) / BYTES_PER_CYCLE;
         stats->offered++;
         if (pipe->source_count == SOURCE_DEPTH) {
             stats->source_overflow++;
             continue;
         }
-        loop_arrival *arrival =
-            &pipe->source[(pipe->source_head + pipe->source_count++) % SOURCE_DEPTH];
-        memset(arrival, 0, sizeof *arrival);
-        arrival->pipe = index;
-        arrival->cells = cells_of(bytes);
-        arrival->port = pick_port(sc, cycle, cycles);
-        arrival->cls = pick_class(sc);
-        arrival->sequence = (*sequence)++;
+        int port = pick_port(sc, cycle, cycles);
+        push_source(pipe, index, bytes, port, pick_class(sc), sequence);
     }
 }
 
@@ -250,8 +379,13 @@ static void generate(const scenario *sc, pipe_state *pipe, int index, int64_t cy
 
 static void fill_queue(loop_state *state, int queue, int cells, int packet_cells)
 {
+    int turn = 0;
     while (cells > 0) {
-        int size = packet_cells < cells ? packet_cells : cells;
+        int size = packet_cells;
+        if (active->alternate)
+            size = 1 + (turn++ & 1);
+        if (size > cells)
+            size = cells;
         loop_prefill(state, queue, size);
         cells -= size;
     }
@@ -280,16 +414,21 @@ static void fill_small_victims(loop_state *state, int queue, int cells)
     }
 }
 
+static int victim_cells_option;
+
 static void prefill(const scenario *sc, loop_state *state)
 {
+    int victim = victim_cells_option  ? victim_cells_option
+                 : active->victim_cells ? active->victim_cells
+                                        : cells_of(sc->bytes);
     int share;
     switch (sc->fill) {
     case FILL_HOT:
-        fill_queue(state, 0, NUM_CELLS, cells_of(sc->bytes));
+        fill_queue(state, 0, NUM_CELLS, victim);
         break;
     case FILL_TIED:
-        fill_queue(state, 0 * LOOP_CLASSES, NUM_CELLS / 2, cells_of(sc->bytes));
-        fill_queue(state, 1 * LOOP_CLASSES, NUM_CELLS / 2, cells_of(sc->bytes));
+        fill_queue(state, 0 * LOOP_CLASSES, NUM_CELLS / 2, victim);
+        fill_queue(state, 1 * LOOP_CLASSES, NUM_CELLS / 2, victim);
         break;
     case FILL_STRESS:
         share = NUM_CELLS / (LOOP_PORTS * COUNT_OF(stress_classes));
@@ -311,9 +450,30 @@ static void prefill(const scenario *sc, loop_state *state)
         for (int queue = 0; queue < LOOP_QUEUES; queue++)
             fill_random(state, queue, share, wide_bytes, COUNT_OF(wide_bytes));
         break;
+    case FILL_CHAOS:
+        fill_small_victims(state, 0, NUM_CELLS / 4);
+        fill_small_victims(state, 1, NUM_CELLS / 8);
+        fill_small_victims(state, 8, NUM_CELLS / 4);
+        fill_small_victims(state, 8 + 3, NUM_CELLS / 8);
+        for (int port = 2; port < LOOP_PORTS; port++)
+            fill_small_victims(state, port * LOOP_CLASSES + random_below(LOOP_CLASSES),
+                               state->free / 8);
+        fill_small_victims(state, 2, state->free);
+        break;
+    case FILL_STRADDLE:
+        /* queue 0 ends in H(5), S(72), P(54) and sixteen one-cell packets,
+           a full window above P */
+        fill_queue(state, 0, 30000, 1);
+        loop_prefill(state, 0, 5);
+        loop_prefill(state, 0, 72);
+        loop_prefill(state, 0, 54);
+        fill_queue(state, 0, LOOP_WINDOW, 1);
+        for (int port = 1; port < LOOP_PORTS; port++)
+            fill_queue(state, port * LOOP_CLASSES, state->free / (LOOP_PORTS - port), 2);
+        break;
     default:
         for (int port = 0; port < LOOP_PORTS; port++)
-            fill_queue(state, port * LOOP_CLASSES, NUM_CELLS / LOOP_PORTS, cells_of(sc->bytes));
+            fill_queue(state, port * LOOP_CLASSES, NUM_CELLS / LOOP_PORTS, victim);
         break;
     }
     if (sc->reservations)
@@ -366,6 +526,60 @@ static int compare_arrivals(const void *left, const void *right)
     return a->pipe - b->pipe;
 }
 
+/* the command line, then the scenario, then the default */
+static int effective_report_latency(const run_options *options)
+{
+    if (options->report_latency)
+        return options->report_latency;
+    return active->report_latency ? active->report_latency : REPORT_LATENCY;
+}
+
+/* the loop commits at least the two oldest pipe heads that are due each
+   cycle (positions 0 and 1). The pipes are ready only if every descriptor
+   held, with one more in each pipe, still reaches its last decision cycle
+   when the loop decides no more than that. */
+static int rate_holds(const pipe_state *pipe, int accepting, int rate, int64_t now)
+{
+    int64_t accept[LOOP_PIPES][PIPE_CAPACITY];
+    int count[LOOP_PIPES];
+    int head[LOOP_PIPES] = {0};
+    int left = 0;
+
+    for (int p = 0; p < LOOP_PIPES; p++) {
+        count[p] = pipe[p].count;
+        for (int slot = 0; slot < count[p]; slot++)
+            accept[p][slot] = pipe[p].entry[slot].accept_cycle;
+        if (accepting & (1 << p)) {
+            if (count[p] == PIPE_CAPACITY)
+                return 0;
+            accept[p][count[p]++] = now;
+        }
+        left += count[p];
+    }
+
+    for (int64_t cycle = now; left > 0; cycle++) {
+        int decided = 0;
+        for (int slot = 0; slot < rate; slot++) {
+            int oldest = -1;
+            for (int p = 0; p < LOOP_PIPES; p++) {
+                if (head[p] == count[p] || (decided & (1 << p)) ||
+                    accept[p][head[p]] + LOOP_DECIDE_OFFSET > cycle)
+                    continue;
+                if (oldest < 0 || accept[p][head[p]] < accept[oldest][head[oldest]])
+                    oldest = p;
+            }
+            if (oldest < 0)
+                break;
+            if (cycle > accept[oldest][head[oldest]] + LOOP_LAST_DECISION)
+                return 0;
+            head[oldest]++;
+            decided |= 1 << oldest;
+            left--;
+        }
+    }
+    return 1;
+}
+
 static void run_scenario(const scenario *sc, const run_options *options, int index,
                          run_stats *stats)
 {
@@ -376,26 +590,37 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
     int length_lag[LAG_RING][LOOP_QUEUES];
     double next_start[LOOP_PORTS];
     uint8_t urgent[LOOP_QUEUES];
+    int64_t refused_since[LOOP_QUEUES];
     uint64_t sequence = 0;
-    double egress_rate = options->egress_rate >= 0.0 ? options->egress_rate : sc->egress_rate;
+    double egress_rate = options->egress_rate >= 0.0   ? options->egress_rate
+                         : active->egress_rate >= 0.0 ? active->egress_rate
+                                                      : sc->egress_rate;
+    int report_latency = effective_report_latency(options);
+    int64_t cycles = options->cycles;
+    if (active->cycles > 0 && active->cycles < cycles)
+        cycles = active->cycles;
     loop_arrival held[LOOP_PIPES * PIPE_CAPACITY];
     int held_count;
     char text[2048];
 
     memset(stats, 0, sizeof *stats);
-    random_state = options->seed * 0x9E3779B97F4A7C15ULL + (uint64_t)index * 7919 + 1;
+    random_state = (options->seed + (uint64_t)active->seed_offset) * 0x9E3779B97F4A7C15ULL +
+                   (uint64_t)index * 7919 + 1;
+    jumbo_pending = active->jumbo_at;
     int64_t now = 0;
 
     /* rounds, each from a full buffer */
-    while (now < options->cycles && !stats->mismatch && !stats->check_failed) {
+    while (now < cycles && !stats->mismatch && !stats->check_failed) {
         memset(pipe, 0, sizeof pipe);
         memset(free_ring, 0, sizeof free_ring);
         memset(length_lag, 0, sizeof length_lag);
         stats->last_victim = -1;
         stats->rounds++;
+        for (int queue = 0; queue < LOOP_QUEUES; queue++)
+            refused_since[queue] = -1;
 
         loop_state_init(&state, NUM_CELLS, options->read_latency, options->reads_per_cycle,
-                        options->report_latency);
+                        report_latency);
         prefill(sc, &state);
         for (int port = 0; port < LOOP_PORTS; port++)
             next_start[port] = (double)now;
@@ -409,7 +634,7 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
             return;
         }
 
-        for (; now < options->cycles; now++) {
+        for (; now < cycles; now++) {
             /* events entering the state at the start of the cycle */
             loop_report_straddlers(&state, now);
             for (int p = 0; p < LOOP_PIPES; p++) {
@@ -430,7 +655,8 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
             /* dequeue starts, strict priority */
             if (egress_rate > 0.0) {
                 for (int port = 0; port < LOOP_PORTS; port++) {
-                    if (next_start[port] > (double)now)
+                    if (next_start[port] > (double)now ||
+                        (active->egress_port >= 0 && port != active->egress_port))
                         continue;
                     for (int cls = LOOP_CLASSES - 1; cls >= 0; cls--) {
                         int queue = port * LOOP_CLASSES + cls;
@@ -438,6 +664,15 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
                         if (q->tail == q->head)
                             continue;
                         int cells = loop_start_head(&state, queue);
+                        if (cells == 0) {
+                            stats->starts_refused++;
+                            if (refused_since[queue] < 0)
+                                refused_since[queue] = now;
+                            if (now - refused_since[queue] + 1 > stats->longest_refusal)
+                                stats->longest_refusal = now - refused_since[queue] + 1;
+                        } else {
+                            refused_since[queue] = -1;
+                        }
                         if (cells > 0) {
                             stats->dequeue_starts++;
                             for (int cell = 0; cell < cells; cell++)
@@ -452,17 +687,12 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
 
             /* ingress: ready from the registers of the cycle */
             int all_ready = 1;
-            int pressed = 0;
-            for (int p = 0; p < LOOP_PIPES; p++)
-                if (pipe[p].count > 0 &&
-                    pipe[p].entry[0].accept_cycle + LOOP_LAST_DECISION - now <= options->slack_guard)
-                    pressed |= options->global_guard ? 0xF : 1 << p;
+            int ready = rate_holds(pipe, (1 << LOOP_PIPES) - 1, options->guard_rate, now);
             for (int p = 0; p < LOOP_PIPES; p++) {
                 pipe_state *source = &pipe[p];
-                int ready = source->count < PIPE_CAPACITY && !(pressed & (1 << p));
                 all_ready &= ready;
                 stats->ready_pipe_cycles += ready;
-                generate(sc, source, p, now, options->cycles, stats, &sequence);
+                generate(sc, source, p, now, cycles, stats, &sequence);
                 if (ready && source->source_count > 0) {
                     loop_arrival arrival = source->source[source->source_head];
                     source->source_head = (source->source_head + 1) % SOURCE_DEPTH;
@@ -525,38 +755,56 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
                 printf("\n");
             }
 
-            /* every committed decision against the serial policy */
+            if (cycle.chain_error) {
+                printf("%s: mismatch in cycle %lld: position 1 victim %d from the chain, %d from "
+                       "the outcome of position 0\n",
+                       sc->name, (long long)now, cycle.chain_victim, cycle.victim[1]);
+                stats->mismatch = 1;
+                break;
+            }
+
+            int extension_done = 0;
+            /* every committed decision against the serial policy on the
+               loop's own view, and against the exact policy for inversions */
             for (int k = 0; k < cycle.committed; k++) {
                 const loop_arrival *arrival = &cycle.arrival[k];
                 const loop_result *result = &cycle.result[k];
+                loop_result view;
                 loop_result exact;
+                loop_view_decide(&state, arrival, result->fallback, &view);
                 loop_serial_decide(&state, arrival, &exact);
+                if (loop_results_differ_in_cells(result, &view)) {
+                    printf("%s: mismatch in cycle %lld\n", sc->name, (long long)now);
+                    print_arrival(arrival, k);
+                    loop_result_format(result, text, sizeof text);
+                    printf("  loop:   %s\n", text);
+                    loop_result_format(&view, text, sizeof text);
+                    printf("  view:   %s\n", text);
+                    loop_result_format(&exact, text, sizeof text);
+                    printf("  serial: %s\n", text);
+                    stats->mismatch = 1;
+                    break;
+                }
                 if (loop_results_differ(result, &exact)) {
-                    if (state.straddler_count > 0 || result->fallback) {
-                        stats->inversions++;
-                        if (options->verbose) {
-                            printf("%s: inversion in cycle %lld%s\n", sc->name, (long long)now,
-                                   result->fallback ? ", fallback" : "");
-                            print_arrival(arrival, k);
-                            loop_result_format(result, text, sizeof text);
-                            printf("  loop:   %s\n", text);
-                            loop_result_format(&exact, text, sizeof text);
-                            printf("  serial: %s\n", text);
-                        }
-                    } else {
-                        printf("%s: mismatch in cycle %lld\n", sc->name, (long long)now);
+                    stats->inversions++;
+                    if (active->exact && stats->inexact++ < 5)
+                        printf("%s: decision in cycle %lld differs from the exact policy\n",
+                               sc->name, (long long)now);
+                    if (options->verbose || active->exact) {
+                        printf("%s: inversion in cycle %lld%s\n", sc->name, (long long)now,
+                               result->fallback ? ", fallback" : "");
                         print_arrival(arrival, k);
                         loop_result_format(result, text, sizeof text);
                         printf("  loop:   %s\n", text);
                         loop_result_format(&exact, text, sizeof text);
                         printf("  serial: %s\n", text);
-                        stats->mismatch = 1;
                     }
                 }
-                if (stats->mismatch)
-                    break;
 
                 loop_apply(&state, arrival, result, now);
+                if (state.extension_queue >= 0 && arrival->pipe == state.extension_pipe &&
+                    arrival->sequence == state.extension_sequence)
+                    extension_done = 1;
 
                 stats->decisions++;
                 if (result->verdict == LOOP_ADMIT) {
@@ -619,12 +867,14 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
 
             /* refill, queues with a short deferred arrival first */
             memset(urgent, 0, sizeof urgent);
-            if (cycle.cause == CAUSE_WINDOW_SHORT) {
-                int k = cycle.committed;
-                int port = cycle.victim[k];
-                if (port >= 0 && cycle.lowest_class[k][port] < LOOP_CLASSES)
-                    urgent[port * LOOP_CLASSES + cycle.lowest_class[k][port]] = 1;
-            }
+            stats->extension_busy += cycle.extension_busy;
+            if (extension_done)
+                loop_extension_release(&state);
+            if (cycle.extension_request >= 0 && state.extension_queue < 0)
+                loop_extension_grant(&state, cycle.extension_request,
+                                     &cycle.arrival[cycle.committed]);
+            if (cycle.short_queue >= 0)
+                urgent[cycle.short_queue] = 1;
             loop_refill_issue(&state, now, urgent);
 
             for (int queue = 0; queue < LOOP_QUEUES; queue++)
@@ -637,7 +887,7 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
             }
             for (int p = 0; p < LOOP_PIPES; p++) {
                 if (pipe[p].count > 0 &&
-                    pipe[p].entry[0].accept_cycle + LOOP_LAST_DECISION < now) {
+                    pipe[p].entry[0].accept_cycle + LOOP_LAST_DECISION <= now) {
                     if (stats->bound_violations < 5)
                         printf("%s: pipe %d holds a descriptor of cycle %lld past its last decision "
                                "cycle\n",
@@ -660,6 +910,8 @@ static void run_scenario(const scenario *sc, const run_options *options, int ind
             printf("%s: invariant at the end of round %d: %s\n", sc->name, stats->rounds, text);
             stats->check_failed = 1;
         }
+        if (state.most_straddlers > stats->most_straddlers)
+            stats->most_straddlers = state.most_straddlers;
         loop_state_free(&state);
     }
     stats->cycles = now + (stats->mismatch || stats->check_failed);
@@ -684,7 +936,8 @@ static void budget_line(const char *label, double figure, const char *unit, doub
         (*missed)++;
 }
 
-static int report(const scenario *sc, const run_options *options, const run_stats *stats)
+static int report(const scenario *sc, const run_options *options, const run_stats *stats,
+                  int report_latency)
 {
     int missed = 0;
     double decisions = per_cycle(stats->decisions, stats);
@@ -692,7 +945,8 @@ static int report(const scenario *sc, const run_options *options, const run_stat
     double demand = LOOP_PIPES * BYTES_PER_CYCLE / (sc->bytes + WIRE_OVERHEAD);
 
     printf("scenario %s: %lld cycles in %d rounds, seed %llu\n", sc->name,
-           (long long)stats->cycles, stats->rounds, (unsigned long long)options->seed);
+           (long long)stats->cycles, stats->rounds,
+           (unsigned long long)(options->seed + (uint64_t)active->seed_offset));
     printf("  %-34s %10.4f\n", "arrivals offered per cycle", per_cycle(stats->offered, stats));
     printf("  %-34s %10.4f\n", "free cells, mean", per_cycle(stats->free_sum, stats));
     if (sc->decision_budget) {
@@ -716,8 +970,12 @@ static int report(const scenario *sc, const run_options *options, const run_stat
            100.0 * share(stats->pushouts, stats->decisions));
     printf("  %-34s %10.4f %%\n", "drops of arrivals decided",
            100.0 * share(stats->drops, stats->decisions));
-    printf("  %-34s %10lld (%.4f %% of push-outs)\n", "fallbacks", (long long)stats->fallbacks,
-           100.0 * share(stats->fallbacks, stats->pushouts));
+    if (active->fallback_budget >= 0.0)
+        budget_line("fallbacks, % of push-outs", 100.0 * share(stats->fallbacks, stats->pushouts),
+                    "%", active->fallback_budget, 0, &missed);
+    else
+        printf("  %-34s %10lld (%.4f %% of push-outs)\n", "fallbacks", (long long)stats->fallbacks,
+               100.0 * share(stats->fallbacks, stats->pushouts));
     if (sc->check_inversions)
         budget_line("inversions, % of push-outs", 100.0 * share(stats->inversions, stats->pushouts),
                     "%", 0.5, 0, &missed);
@@ -731,6 +989,16 @@ static int report(const scenario *sc, const run_options *options, const run_stat
                     demand * 0.999, 1, &missed);
     else
         printf("  %-34s %10.4f\n", "evicted packets per cycle", per_cycle(stats->evicted, stats));
+    printf("  %-34s %10lld\n", "fallbacks, extension lent elsewhere",
+           (long long)stats->extension_busy);
+    printf("  %-34s %10lld\n", "starts refused, straddler at head",
+           (long long)stats->starts_refused);
+    if (active->egress_port >= 0)
+        budget_line("longest start refusal", (double)stats->longest_refusal, "cyc",
+                    report_latency, 0, &missed);
+    else
+        printf("  %-34s %10lld cyc\n", "longest start refusal", (long long)stats->longest_refusal);
+    printf("  %-34s %10d\n", "straddlers outstanding, most", stats->most_straddlers);
     if (stats->full_cycles > 0)
         printf("  %-34s %10.4f %%\n", "four-arrival cycles, all commit",
                100.0 * share(stats->full_committed, stats->full_cycles));
@@ -756,12 +1024,36 @@ static int report(const scenario *sc, const run_options *options, const run_stat
     return missed;
 }
 
+static int find_base(const char *name, scenario *base)
+{
+    for (int index = 0; index < SCENARIO_COUNT; index++)
+        if (!strcmp(scenarios[index].name, name)) {
+            *base = scenarios[index];
+            return 1;
+        }
+    for (int index = 0; index < COUNT_OF(variant_bases); index++)
+        if (!strcmp(variant_bases[index].name, name)) {
+            *base = variant_bases[index];
+            return 1;
+        }
+    return 0;
+}
+
+static const char *known_failure(const char *name)
+{
+    for (int index = 0; known_failures[index].name; index++)
+        if (!strcmp(known_failures[index].name, name))
+            return known_failures[index].reason;
+    return NULL;
+}
+
 static void usage(void)
 {
     fprintf(stderr,
             "usage: loop_run [--scenario NAME|all] [--cycles N] [--seed N] [--read-latency N]\n"
-            "                [--reads-per-cycle N] [--report-latency N] [--slack-guard N]\n"
-            "                [--global-guard] [--egress-rate CELLS] [--corrupt-pattern] [--verbose]\n");
+            "                [--reads-per-cycle N] [--report-latency N] [--guard-rate N]\n"
+            "                [--victim-cells N] [--egress-rate CELLS] [--corrupt-pattern]\n"
+            "                [--verbose]\n");
 }
 
 static int parse_number(const char *text, long long *value)
@@ -773,7 +1065,7 @@ static int parse_number(const char *text, long long *value)
 
 int main(int argc, char **argv)
 {
-    run_options options = {100000, 1, 3, 4, 24, 4, 4, 2, 0, -1.0, 0};
+    run_options options = {100000, 1, 3, 4, 0, 4, 4, 2, -1.0, 0};
     const char *selected = "all";
 
     for (int arg = 1; arg < argc; arg++) {
@@ -781,10 +1073,6 @@ int main(int argc, char **argv)
         const char *name = argv[arg];
         if (!strcmp(name, "--corrupt-pattern")) {
             loop_option.corrupt_pattern = 1;
-            continue;
-        }
-        if (!strcmp(name, "--global-guard")) {
-            options.global_guard = 1;
             continue;
         }
         if (!strcmp(name, "--verbose")) {
@@ -823,8 +1111,10 @@ int main(int argc, char **argv)
             options.reads_per_cycle = (int)value;
         else if (!strcmp(name, "--report-latency") && value >= 1 && value < 100000)
             options.report_latency = (int)value;
-        else if (!strcmp(name, "--slack-guard") && value <= LOOP_LAST_DECISION)
-            options.slack_guard = (int)value;
+        else if (!strcmp(name, "--guard-rate") && value >= 1 && value <= LOOP_POSITIONS)
+            options.guard_rate = (int)value;
+        else if (!strcmp(name, "--victim-cells") && value >= 1 && value <= LOOP_MAX_CELLS)
+            victim_cells_option = (int)value;
         else {
             usage();
             return 1;
@@ -832,36 +1122,66 @@ int main(int argc, char **argv)
     }
 
     printf("loop model: %d cells, window %d, refill %d PDs a read, read latency %d, %d reads a "
-           "cycle, report latency %d, slack guard %d (%s)%s\n",
+           "cycle, report latency %d, ready guard at %d decisions a cycle%s\n",
            NUM_CELLS, LOOP_WINDOW, LOOP_BLOCK, options.read_latency, options.reads_per_cycle,
-           options.report_latency, options.slack_guard, options.global_guard ? "every pipe" : "own pipe",
+           options.report_latency ? options.report_latency : REPORT_LATENCY, options.guard_rate,
            loop_option.corrupt_pattern ? ", pattern constants corrupted" : "");
 
     int ran = 0;
     int failed = 0;
     int mismatched = 0;
     int missed = 0;
-    for (int index = 0; index < SCENARIO_COUNT; index++) {
-        const scenario *sc = &scenarios[index];
-        if (strcmp(selected, "all") && strcmp(selected, sc->name))
+    int known = 0;
+    for (int index = 0; index < SCENARIO_COUNT + VARIANT_COUNT; index++) {
+        scenario sc;
+        active = &plain;
+        if (index < SCENARIO_COUNT) {
+            sc = scenarios[index];
+        } else {
+            active = &variants[index - SCENARIO_COUNT];
+            if (!find_base(active->base, &sc)) {
+                fprintf(stderr, "loop_run: %s has no base %s\n", active->name, active->base);
+                return 1;
+            }
+            sc.name = active->name;
+            sc.decision_budget &= (active->budgets & KEEP_DECISIONS) != 0;
+            sc.eviction_budget &= (active->budgets & KEEP_EVICTIONS) != 0;
+            sc.check_ready &= (active->budgets & KEEP_READY) != 0;
+        }
+        if (strcmp(selected, "all") && strcmp(selected, sc.name))
             continue;
         run_stats stats;
         ran++;
-        run_scenario(sc, &options, index, &stats);
-        missed += report(sc, &options, &stats);
-        if (stats.mismatch)
-            mismatched++;
-        if (stats.check_failed || stats.bound_violations > 0)
+        run_scenario(&sc, &options, index, &stats);
+        int scenario_missed = report(&sc, &options, &stats, effective_report_latency(&options));
+        missed += scenario_missed;
+
+        /* the variants fail on a missed budget too */
+        int bad = stats.mismatch || stats.check_failed || stats.bound_violations > 0 ||
+                  stats.inexact || (active->strict && scenario_missed > 0);
+        if (active->strict && scenario_missed > 0)
+            printf("loop model: %s missed %d budgets\n", sc.name, scenario_missed);
+        const char *reason = known_failure(sc.name);
+        if (reason && bad) {
+            printf("loop model: %s is a known failure: %s\n", sc.name, reason);
+            known++;
+        } else if (reason) {
+            printf("loop model: %s is listed as a known failure but passed\n", sc.name);
             failed++;
+        } else if (stats.mismatch) {
+            mismatched++;
+        } else if (bad) {
+            failed++;
+        }
         fflush(stdout);
     }
     if (ran == 0) {
         fprintf(stderr, "loop_run: no scenario named %s\n", selected);
         return 1;
     }
-    printf("loop model: %d scenarios, %d with a mismatch, %d with a failed check, %d budgets "
-           "missed\n",
-           ran, mismatched, failed, missed);
+    printf("loop model: %d scenarios, %d with a mismatch, %d with a failed check, %d known "
+           "failures, %d budgets missed\n",
+           ran, mismatched, failed, known, missed);
     if (mismatched)
         return EXIT_MISMATCH;
     if (failed)

@@ -53,6 +53,11 @@ static void refill_restart(loop_queue *queue)
     queue->inflight_entries = 0;
 }
 
+int loop_window_limit(const loop_state *state, int queue)
+{
+    return LOOP_WINDOW + (queue == state->extension_queue ? LOOP_EXTENSION : 0);
+}
+
 static void queue_push(loop_state *state, loop_queue *queue, int cells)
 {
     if (queue->tail - queue->head >= queue->capacity)
@@ -62,7 +67,7 @@ static void queue_push(loop_state *state, loop_queue *queue, int cells)
     entry->cells = cells;
     entry->partial = 0;
     queue->tail++;
-    if (queue->window < LOOP_WINDOW) {
+    if (queue->window < loop_window_limit(state, (int)(queue - state->queue))) {
         queue->window++;
     } else {
         refill_restart(queue);
@@ -94,6 +99,28 @@ void loop_state_init(loop_state *state, int num_cells, int read_latency, int rea
     state->reads_per_cycle = reads_per_cycle;
     state->report_latency = report_latency;
     state->next_id = 1;
+    state->extension_queue = -1;
+}
+
+/* two blocks below a full window, lent to the queue of one window-short
+   arrival until that arrival is decided */
+void loop_extension_grant(loop_state *state, int queue, const loop_arrival *arrival)
+{
+    state->extension_queue = queue;
+    state->extension_pipe = arrival->pipe;
+    state->extension_sequence = arrival->sequence;
+}
+
+void loop_extension_release(loop_state *state)
+{
+    int queue = state->extension_queue;
+    if (queue < 0)
+        return;
+    state->extension_queue = -1;
+    loop_queue *q = &state->queue[queue];
+    if (q->window > LOOP_WINDOW)
+        q->window = LOOP_WINDOW;
+    refill_restart(q);
 }
 
 void loop_state_free(loop_state *state)
@@ -139,9 +166,14 @@ void loop_commit(loop_state *state, int queue, int cells)
 int loop_start_head(loop_state *state, int queue)
 {
     loop_queue *q = &state->queue[queue];
-    if (q->tail == q->head || q->straddlers > 0)
+    if (q->tail == q->head)
         return 0;
     const loop_entry *entry = loop_queue_at(q, q->head);
+
+    /* every claimed cell lies above a straddler, so only the straddler
+       itself holds its queue */
+    if (entry->partial)
+        return 0;
     int cells = entry->cells;
     int whole = loop_queue_whole(q);
     q->head++;
@@ -173,6 +205,31 @@ static void add_straddler(loop_state *state, int queue, uint32_t id, int64_t cyc
     record->id = id;
     record->report_cycle = cycle + state->report_latency;
     state->queue[queue].straddlers++;
+    if (state->straddler_count > state->most_straddlers)
+        state->most_straddlers = state->straddler_count;
+}
+
+/* cut the reads in flight to the packets below the new window bottom after a
+   fallback. Dropping them would leave a hot queue without entries, so it
+   would fall back again before a new read lands. */
+static void trim_reads(loop_state *state, int queue)
+{
+    loop_queue *q = &state->queue[queue];
+    int64_t bottom = q->tail - q->window;
+    int inflight = 0;
+    for (int index = 0; index < state->read_count; index++) {
+        loop_read *read = &state->reads[index];
+        if (read->queue != queue || read->epoch != q->epoch)
+            continue;
+        if (read->high > bottom)
+            read->high = bottom;
+        if (read->low > read->high)
+            read->low = read->high;
+        inflight += (int)(read->high - read->low);
+    }
+    q->inflight_entries = inflight;
+    if (q->frontier > bottom)
+        q->frontier = bottom;
 }
 
 static void apply_class(loop_state *state, const loop_class_take *take, int64_t cycle)
@@ -210,7 +267,7 @@ static void apply_class(loop_state *state, const loop_class_take *take, int64_t 
         q->window -= take->entries;
     } else {
         q->window = min_int(take->split_cells > 0 ? 1 : 0, loop_queue_packets(q));
-        refill_restart(q);
+        trim_reads(state, take->queue);
     }
 }
 
@@ -285,17 +342,19 @@ void loop_refill_arrive(loop_state *state, int64_t cycle)
         if (low >= read.high)
             continue;
         q->window += (int)(read.high - low);
-        if (q->window > LOOP_WINDOW) {
-            q->window = LOOP_WINDOW;
+        if (q->window > loop_window_limit(state, read.queue)) {
+            q->window = loop_window_limit(state, read.queue);
             refill_restart(q);
         }
     }
     state->read_count = kept;
 }
 
-static int refill_wanted(const loop_queue *q)
+static int refill_wanted(const loop_state *state, int queue)
 {
-    return q->frontier > q->head && q->window + q->inflight_entries < LOOP_WINDOW;
+    const loop_queue *q = &state->queue[queue];
+    return q->frontier > q->head &&
+           q->window + q->inflight_entries < loop_window_limit(state, queue);
 }
 
 static void refill_read(loop_state *state, int queue, int64_t cycle)
@@ -322,7 +381,7 @@ void loop_refill_issue(loop_state *state, int64_t cycle, const uint8_t *urgent)
     /* queues with a deferred short arrival first */
     for (int queue = 0; queue < LOOP_QUEUES && budget > 0; queue++) {
         while (urgent && urgent[queue] && budget > 0 && state->read_count < LOOP_MAX_READS &&
-               refill_wanted(&state->queue[queue])) {
+               refill_wanted(state, queue)) {
             refill_read(state, queue, cycle);
             budget--;
         }
@@ -331,7 +390,7 @@ void loop_refill_issue(loop_state *state, int64_t cycle, const uint8_t *urgent)
     for (int step = 0; step < LOOP_QUEUES && budget > 0; step++) {
         int queue = (state->refill_pointer + step) % LOOP_QUEUES;
         while (budget > 0 && state->read_count < LOOP_MAX_READS &&
-               refill_wanted(&state->queue[queue])) {
+               refill_wanted(state, queue)) {
             refill_read(state, queue, cycle);
             budget--;
         }
@@ -351,7 +410,8 @@ int loop_check_state(const loop_state *state, int full, char *message, int size)
         const loop_queue *q = &state->queue[queue];
         total += q->len;
         plen[queue / LOOP_CLASSES] += q->len;
-        if (q->elig > q->len || q->elig < 0 || q->window < 0 || q->window > LOOP_WINDOW ||
+        if (q->elig > q->len || q->elig < 0 || q->window < 0 ||
+            q->window > loop_window_limit(state, queue) ||
             q->window > loop_queue_packets(q)) {
             snprintf(message, (size_t)size, "queue %d: len %d elig %d window %d packets %d", queue,
                      q->len, q->elig, q->window, loop_queue_packets(q));
@@ -658,10 +718,10 @@ static void lowest_classes(const loop_state *state, loop_cycle *cycle)
 }
 
 /* the take of position k on candidate port p, earlier positions of the
-   cycle having taken offset cells of base_class on p */
+   cycle having taken taken[c] cells of each class c on p */
 static void port_take(const loop_state *state, const loop_cycle *cycle, int k, int port,
-                      int base_class, int offset, int single_class, int allow_below,
-                      loop_cover *cover, loop_result *result)
+                      const int *taken, int single_class, int allow_below, loop_cover *cover,
+                      loop_result *result)
 {
     const loop_arrival *arrival = &cycle->arrival[k];
     int limit = class_limit(arrival, port);
@@ -675,9 +735,8 @@ static void port_take(const loop_state *state, const loop_cycle *cycle, int k, i
     cover->cls = -1;
     for (int cls = 0; cls < limit; cls++) {
         int queue = port * LOOP_CLASSES + cls;
-        int taken = cls == base_class ? offset : 0;
-        len[cls] = state->queue[queue].len + cycle->length_adjust[k][queue] - taken;
-        elig[cls] = state->queue[queue].elig - taken;
+        len[cls] = state->queue[queue].len + cycle->length_adjust[k][queue] - taken[cls];
+        elig[cls] = state->queue[queue].elig - taken[cls];
         offer[cls] = loop_offer(state, queue, len[cls], elig[cls]);
         sum += offer[cls];
     }
@@ -709,14 +768,15 @@ static void port_take(const loop_state *state, const loop_cycle *cycle, int k, i
         }
         loop_walk walk;
         int queue = port * LOOP_CLASSES + cls;
-        walk_class(state, queue, cls == base_class ? offset : 0, rest, offer[cls], allow_below,
-                   &walk, result);
+        walk_class(state, queue, taken[cls], rest, offer[cls], allow_below, &walk, result);
         if (walk.bad) {
             cover->complex = 1;
             return;
         }
         if (walk.short_window) {
             cover->short_window = 1;
+            cover->short_class = cls;
+            cover->short_offset = taken[cls];
             return;
         }
         if (walk.taken == 0)
@@ -777,6 +837,18 @@ static int subset_base(const loop_cycle *cycle, int k, int port, int subset, int
     return base == -2 ? cycle->lowest_class[k][port] : base;
 }
 
+static int subset_taken(const loop_cycle *cycle, int k, int port, int subset, int *taken)
+{
+    int offset;
+    int base = subset_base(cycle, k, port, subset, &offset);
+    memset(taken, 0, LOOP_CLASSES * sizeof *taken);
+    if (base < 0)
+        return -1;
+    if (base < LOOP_CLASSES)
+        taken[base] = offset;
+    return base;
+}
+
 static void covers(const loop_state *state, loop_cycle *cycle)
 {
     for (int k = 0; k < cycle->count; k++) {
@@ -785,14 +857,13 @@ static void covers(const loop_state *state, loop_cycle *cycle)
         for (int port = 0; port < LOOP_PORTS; port++) {
             for (int subset = 0; subset < (1 << k); subset++) {
                 loop_cover *cover = &cycle->cover[k][port][subset];
-                int offset;
-                int base = subset_base(cycle, k, port, subset, &offset);
-                if (base < 0) {
+                int taken[LOOP_CLASSES];
+                if (subset_taken(cycle, k, port, subset, taken) < 0) {
                     memset(cover, 0, sizeof *cover);
                     cover->complex = 1;
                     continue;
                 }
-                port_take(state, cycle, k, port, base, offset, k > 0, 0, cover, NULL);
+                port_take(state, cycle, k, port, taken, k > 0, 0, cover, NULL);
             }
         }
     }
@@ -802,36 +873,115 @@ static int actual_subset(const loop_cycle *cycle, int k)
 {
     int subset = 0;
     for (int j = 0; j < k; j++)
-        if (!cycle->admit[j] && cycle->victim[j] == cycle->victim[k])
+        if (!cycle->admit[j] && cycle->victim[j] == cycle->victim[k] &&
+            !(cycle->dropped_mask & (1 << j)))
             subset |= 1 << j;
     return subset;
 }
 
-static void selected_result(const loop_state *state, loop_cycle *cycle, int k, int allow_below,
-                            loop_cover *cover)
+/* position 1 on the outcome of position 0
+
+   the outcome is an admission or, for each candidate victim of position 0, the
+   push-out or drop of that port's cover, all known from the start state, so
+   the loop forms position 1 once per outcome and the victim of position 0
+   selects one. Positions 0 and 1 therefore commit whatever position 0 does. */
+static void second_position(const loop_state *state, loop_cycle *cycle)
+{
+    const loop_arrival *first = &cycle->arrival[0];
+    const loop_arrival *second = &cycle->arrival[1];
+    const loop_result *outcome = &cycle->result[0];
+    int first_queue = first->port * LOOP_CLASSES + first->cls;
+    int free = state->free;
+    int score[LOOP_PORTS];
+
+    for (int port = 0; port < LOOP_PORTS; port++)
+        score[port] = state->plen[port];
+    memset(cycle->second_taken, 0, sizeof cycle->second_taken);
+    cycle->length_adjust[1][first_queue] = 0;
+
+    if (outcome->verdict == LOOP_ADMIT) {
+        free -= first->cells;
+        score[first->port] += first->cells;
+        cycle->length_adjust[1][first_queue] = first->cells;
+    } else if (outcome->verdict == LOOP_PUSHOUT) {
+        free += outcome->surplus - outcome->visible;
+        score[first->port] += first->cells;
+        score[outcome->victim_port] -= outcome->take;
+        cycle->length_adjust[1][first_queue] = first->cells;
+    }
+
+    int visible = free - second->hold;
+    if (visible > free)
+        visible = free;
+    if (visible < 0)
+        visible = 0;
+    cycle->free_before[1] = free;
+    cycle->visible[1] = visible;
+    cycle->admit[1] = visible >= second->cells;
+    cycle->deficit[1] = cycle->admit[1] ? 0 : second->cells - visible;
+    cycle->chain_victim = cycle->victim[1];
+    cycle->victim[1] = -1;
+    if (cycle->admit[1])
+        return;
+
+    int best = 0;
+    for (int port = 0; port < LOOP_PORTS; port++) {
+        int total = score[port] + (port == second->port ? second->cells : 0);
+        if (port == 0 || total > best) {
+            best = total;
+            cycle->victim[1] = port;
+        }
+    }
+    if (outcome->verdict == LOOP_PUSHOUT && outcome->victim_port == cycle->victim[1])
+        for (int index = 0; index < outcome->class_count; index++)
+            cycle->second_taken[outcome->classes[index].queue % LOOP_CLASSES] +=
+                outcome->classes[index].cells;
+}
+
+static void position_take(const loop_state *state, const loop_cycle *cycle, int k,
+                          int allow_below, loop_cover *cover, loop_result *result)
 {
     int port = cycle->victim[k];
-    int subset = actual_subset(cycle, k);
-    int offset;
-    int base = subset_base(cycle, k, port, subset, &offset);
-    if (base < 0) {
+    int taken[LOOP_CLASSES];
+    if (k == 1) {
+        memcpy(taken, cycle->second_taken, sizeof taken);
+    } else if (subset_taken(cycle, k, port, actual_subset(cycle, k), taken) < 0) {
         memset(cover, 0, sizeof *cover);
         cover->complex = 1;
         return;
     }
-    port_take(state, cycle, k, port, base, offset, k > 0 && !allow_below, allow_below, cover,
-              &cycle->result[k]);
+    port_take(state, cycle, k, port, taken, k > 1 && !allow_below, allow_below, cover, result);
 }
 
 static void commit_prefix(const loop_state *state, loop_cycle *cycle, int64_t now)
 {
+    int stop = CAUSE_NONE;
+    int blocked_cause = CAUSE_NONE;
+
     cycle->committed = 0;
+    cycle->dropped_mask = 0;
+    cycle->blocked_ports = 0;
     cycle->fallback_position = -1;
     cycle->cause = CAUSE_NONE;
+    cycle->chain_error = 0;
+    cycle->short_queue = -1;
+    cycle->extension_request = -1;
+    cycle->extension_busy = 0;
 
     for (int k = 0; k < cycle->count; k++) {
         const loop_arrival *arrival = &cycle->arrival[k];
         loop_result *result = &cycle->result[k];
+
+        /* positions 2 and 3 stand on the speculation */
+        if (k >= 2 && stop != CAUSE_NONE) {
+            cycle->cause = stop;
+            return;
+        }
+        if (k == 1) {
+            second_position(state, cycle);
+            if (stop == CAUSE_NONE && cycle->chain_victim != cycle->victim[1])
+                cycle->chain_error = 1;
+        }
 
         if (cycle->admit[k]) {
             memset(result, 0, sizeof *result);
@@ -843,52 +993,73 @@ static void commit_prefix(const loop_state *state, loop_cycle *cycle, int64_t no
             continue;
         }
 
-        int subset = actual_subset(cycle, k);
-        const loop_cover *cover = &cycle->cover[k][cycle->victim[k]][subset];
+        /* covers on a port whose class an earlier take emptied are stale */
+        if (k >= 2 && (cycle->blocked_ports & (1 << cycle->victim[k]))) {
+            cycle->cause = blocked_cause;
+            return;
+        }
+
+        loop_cover cover;
+        if (k == 1)
+            position_take(state, cycle, k, 0, &cover, NULL);
+        else
+            cover = cycle->cover[k][cycle->victim[k]][actual_subset(cycle, k)];
+
         loop_cover taken;
-        if (cover->short_window || cover->complex) {
+        if (cover.short_window || cover.complex) {
             /* fall back at the last decision cycle, when an arrival held
                behind could miss its bound after one more deferral, or when
                the window is full, since a refill cannot add to it then */
             int urgent = now >= arrival->accept_cycle + LOOP_LAST_DECISION || !cycle->may_defer[k];
-            if (cover->short_window && subset == 0) {
-                int port = cycle->victim[k];
-                int cls = cycle->lowest_class[k][port];
-                if (cls < LOOP_CLASSES &&
-                    state->queue[port * LOOP_CLASSES + cls].window == LOOP_WINDOW)
+            int queue = cycle->victim[k] * LOOP_CLASSES + cover.short_class;
+            if (cover.short_window && cover.short_offset == 0 &&
+                state->queue[queue].window >= loop_window_limit(state, queue)) {
+                if (state->extension_queue < 0)
+                    cycle->extension_request = queue;
+                else if (state->extension_queue != queue && !urgent)
+                    urgent = cycle->extension_busy = 1;
+                else
                     urgent = 1;
             }
             if (!urgent) {
-                cycle->cause = cover->short_window ? CAUSE_WINDOW_SHORT : CAUSE_COMPLEX;
+                cycle->cause = cover.short_window ? CAUSE_WINDOW_SHORT : CAUSE_COMPLEX;
+                cycle->short_queue = cover.short_window ? queue : -1;
                 return;
             }
+            cycle->extension_request = -1;
 
-            selected_result(state, cycle, k, 1, &taken);
+            position_take(state, cycle, k, 1, &taken, result);
             if (taken.complex || taken.short_window) {
                 cycle->cause = CAUSE_COMPLEX;
                 return;
             }
             cycle->fallback_position = k;
         } else {
-            selected_result(state, cycle, k, 0, &taken);
+            position_take(state, cycle, k, 0, &taken, result);
         }
         cycle->committed++;
-        cover = &taken;
 
+        /* what the decision leaves of the speculation for positions 2 and 3.
+           A drop on the own port with nothing visible and no reservation on
+           its class changes nothing the successors assumed. An emptied class
+           or a take of two classes without surplus changes only covers on
+           its own port. */
         int cause = CAUSE_NONE;
-        if (cover->drop)
-            cause = CAUSE_DROP;
-        else if (cover->classes > 1)
-            cause = CAUSE_TWO_CLASSES;
-        else if (cover->surplus > 0)
+        if (taken.drop) {
+            if (cycle->victim[k] != arrival->port || cycle->visible[k] != 0 ||
+                state->resv[arrival->cls] != 0)
+                cause = CAUSE_DROP;
+            else
+                cycle->dropped_mask |= 1 << k;
+        } else if (taken.surplus > 0) {
             cause = CAUSE_SURPLUS;
-        else if (cover->emptied)
-            cause = CAUSE_CLASS_EMPTIED;
-        if (cause != CAUSE_NONE) {
-            if (k + 1 < cycle->count)
-                cycle->cause = cause;
-            return;
+        } else if (taken.classes > 1 || taken.emptied) {
+            cycle->blocked_ports |= 1 << cycle->victim[k];
+            if (blocked_cause == CAUSE_NONE)
+                blocked_cause = taken.classes > 1 ? CAUSE_TWO_CLASSES : CAUSE_CLASS_EMPTIED;
         }
+        if (stop == CAUSE_NONE)
+            stop = cause;
     }
 }
 
@@ -984,6 +1155,83 @@ void loop_serial_decide(const loop_state *state, const loop_arrival *arrival, lo
     result->surplus = -rest;
 }
 
+/* the same policy on the loop's own view: a straddler keeps its uncovered
+   cells and is taken one cell at a time, and a fallback takes the packets
+   below the window up to its offer in cells */
+void loop_view_decide(const loop_state *state, const loop_arrival *arrival, int fallback,
+                      loop_result *result)
+{
+    int n = arrival->cells;
+
+    memset(result, 0, sizeof *result);
+    result->victim_port = -1;
+    result->victim_class = -1;
+
+    int visible = state->free - arrival->hold;
+    if (visible < 0)
+        visible = 0;
+    if (visible > state->free)
+        visible = state->free;
+    result->visible = visible;
+    if (visible >= n) {
+        result->verdict = LOOP_ADMIT;
+        return;
+    }
+
+    int deficit = n - visible;
+    result->deficit = deficit;
+
+    int victim = 0;
+    int best = -1;
+    for (int port = 0; port < LOOP_PORTS; port++) {
+        int score = state->plen[port] + (port == arrival->port ? n : 0);
+        if (score > best) {
+            best = score;
+            victim = port;
+        }
+    }
+
+    int limit = victim == arrival->port ? arrival->cls : LOOP_CLASSES;
+    int offer[LOOP_CLASSES] = {0};
+    int sum = 0;
+    for (int cls = 0; cls < limit; cls++) {
+        const loop_queue *q = &state->queue[victim * LOOP_CLASSES + cls];
+        offer[cls] = loop_offer(state, victim * LOOP_CLASSES + cls, q->len, q->elig);
+        sum += offer[cls];
+    }
+    if (sum < deficit) {
+        result->verdict = LOOP_DROP;
+        return;
+    }
+
+    int rest = deficit;
+    for (int cls = 0; cls < limit && rest > 0; cls++) {
+        const loop_queue *q = &state->queue[victim * LOOP_CLASSES + cls];
+        int64_t window_low = q->tail - q->window;
+        int taken = 0;
+        for (int64_t index = q->tail - 1; index >= q->head && rest > 0 && taken < offer[cls];
+             index--) {
+            const loop_entry *entry = loop_queue_at(q, index);
+            int cells = entry->cells;
+            if (fallback && index < window_low)
+                cells = min_int(cells, min_int(rest, offer[cls] - taken));
+            else if (entry->partial)
+                cells = min_int(cells, rest);
+            taken += cells;
+            rest -= cells;
+            if (result->taken_count < LOOP_MAX_TAKEN)
+                result->taken[result->taken_count++] = entry->id;
+        }
+        if (taken > 0 && result->victim_class < 0)
+            result->victim_class = cls;
+        result->take += taken;
+    }
+    result->verdict = LOOP_PUSHOUT;
+    result->victim_port = victim;
+    result->surplus = rest < 0 ? -rest : 0;
+    result->fallback = fallback;
+}
+
 int loop_results_differ(const loop_result *a, const loop_result *b)
 {
     if (a->verdict != b->verdict)
@@ -997,6 +1245,14 @@ int loop_results_differ(const loop_result *a, const loop_result *b)
         if (a->taken[index] != b->taken[index])
             return 1;
     return 0;
+}
+
+/* the same packets and the same cells of them */
+int loop_results_differ_in_cells(const loop_result *a, const loop_result *b)
+{
+    if (loop_results_differ(a, b))
+        return 1;
+    return a->visible != b->visible || a->take != b->take || a->surplus != b->surplus;
 }
 
 void loop_result_format(const loop_result *result, char *text, int size)

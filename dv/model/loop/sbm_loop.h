@@ -12,6 +12,7 @@
 #define LOOP_SUBSETS 8
 #define LOOP_WINDOW 16
 #define LOOP_BLOCK 8
+#define LOOP_EXTENSION (2 * LOOP_BLOCK)
 #define LOOP_MAX_CELLS 72
 #define LOOP_MAX_TAKEN 160
 #define LOOP_VERDICT_BOUND 8
@@ -92,6 +93,10 @@ typedef struct {
     int straddler_count;
     int straddler_capacity;
     int report_latency;
+    int most_straddlers;
+    int extension_queue;
+    int extension_pipe;
+    uint64_t extension_sequence;
 } loop_state;
 
 typedef struct {
@@ -140,6 +145,8 @@ typedef struct {
     int take;
     int surplus;
     int emptied;
+    int short_class;
+    int short_offset;
 } loop_cover;
 
 typedef struct {
@@ -166,10 +173,20 @@ typedef struct {
     int lowest_class[LOOP_POSITIONS][LOOP_PORTS];
     loop_cover cover[LOOP_POSITIONS][LOOP_PORTS][LOOP_SUBSETS];
 
+    /* position 1 on the outcome of position 0 */
+    int second_taken[LOOP_CLASSES];
+    int chain_victim;
+    int chain_error;
+
     /* commit */
     int committed;
+    int dropped_mask;
+    int blocked_ports;
     int fallback_position;
     int cause;
+    int short_queue;
+    int extension_request;
+    int extension_busy;
     loop_result result[LOOP_POSITIONS];
 } loop_cycle;
 
@@ -185,6 +202,9 @@ void loop_state_init(loop_state *state, int num_cells, int read_latency, int rea
 void loop_state_free(loop_state *state);
 int loop_queue_packets(const loop_queue *queue);
 int loop_queue_whole(const loop_queue *queue);
+int loop_window_limit(const loop_state *state, int queue);
+void loop_extension_grant(loop_state *state, int queue, const loop_arrival *arrival);
+void loop_extension_release(loop_state *state);
 const loop_entry *loop_queue_at(const loop_queue *queue, int64_t index);
 void loop_prefill(loop_state *state, int queue, int cells);
 void loop_admit(loop_state *state, const loop_arrival *arrival);
@@ -201,9 +221,13 @@ int loop_offer(const loop_state *state, int queue, int len, int elig);
 /* decision loop */
 void loop_evaluate(const loop_state *state, loop_cycle *cycle, int64_t now);
 
-/* serial reference */
+/* serial references: the exact policy, and the same policy on the loop's own
+   view with straddler cells still held */
 void loop_serial_decide(const loop_state *state, const loop_arrival *arrival, loop_result *result);
+void loop_view_decide(const loop_state *state, const loop_arrival *arrival, int fallback,
+                      loop_result *result);
 int loop_results_differ(const loop_result *a, const loop_result *b);
+int loop_results_differ_in_cells(const loop_result *a, const loop_result *b);
 void loop_result_format(const loop_result *result, char *text, int size);
 
 #endif
