@@ -296,9 +296,24 @@ Fragmentation (target 2)        The buffer is first filled at full load with no 
                                 cells covered it, the metric of "OBM: Optimal Shared Packet Buffer
                                 Management in Switches" (Evaluation). The figure is void unless at
                                 least half of the measured arrivals found fewer than 72 cells free.
-Priority inversions (target 3)  Classes 0, 3 and 7 on skewed and Zipfian ports. The model's
-                                inversions over push-out verdicts. The share of beyond-window
-                                decisions is printed as well, with no limit stated.
+Priority inversions (target 3)  The three-class stress mix (``target_stress_mix``): every pipe
+                                at full load, classes 0, 3 and 7 and lengths of 64, 129, 576,
+                                1,500 and 9,216 bytes in equal shares, dequeue below the arrival
+                                rate with classes served by strict priority, and ports in four
+                                phases of equal length (equal loads, two tied victim ports fed
+                                by the other six, half of the traffic to port 0, Zipfian). The
+                                run fails unless most measured arrivals meet a full buffer. The
+                                figure is the model's inversions (a push-out whose victim port
+                                or class differs from exact LQD without window limits) over
+                                push-out verdicts, 100,000 cycles at 1,024 cells in
+                                ``make test`` and 1,000,000 at 65,536 cells in ``make targets``
+                                (``target_stress_mix_full``). The run also prints evictions that
+                                a straddler's surplus, free at once in the exact policy, would
+                                have avoided, and policy drops that the exact policy would push
+                                out, each over push-out verdicts, with the share of
+                                beyond-window decisions and the decisions per cycle. The older
+                                mix ``target_inversions`` (classes 0, 3 and 7 on skewed and
+                                Zipfian ports) stays in both lists.
 Verdict latency (target 4)      Checked on every verdict of every run.
 Throughput (target 5)           Cells delivered by the block over one offered trace, against the
                                 ideal model on the same trace. The difference either way must be
