@@ -4,7 +4,10 @@ Design review
 The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only
 faults they could show. A second reading of the plan added cases R-1 to R-6,
-and the review of the decision-path revision added DR-11 to DR-15. Each row
+the review of the decision-path revision added DR-11 to DR-15, the review of
+the committed-prefix revision added DR-16 to DR-20, and the review of the
+rule that makes that revision concrete (doc/decision_loop.rst) added CP-1 to
+CP-8. Each row
 gives the failing case, its severity, the fix (or the reason there is
 none) and the test or run that covers it. Tests are top-level runs named as in
 ``dv/tests/list.tsv`` unless a unit testbench is named.
@@ -229,3 +232,154 @@ Review of the decision-path revision
      - Port differences are formed every cycle from the exact lengths, and
        only the copy the loop uses is saturated.
      - ``dr15``
+
+Review of the committed-prefix revision
+---------------------------------------
+
+The decision path is planned as a committed-prefix loop with deferral. Its
+rule and its cycle-level C model (``make loop-model``) are built, and the
+RTL still carries the chained loop of DR-11, so the rows below name what
+covers the model and what covers the present RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-16
+     - Ports 0 and 1 tie as the longest and four class-7 arrivals a cycle go
+       to ports 2 to 7. A victim guessed from the start state names port 0
+       four times, where the exact victims alternate.
+     - high
+     - Victim ports from pattern compares selected by the predecessors'
+       victims, so the alternation is exact and all four commit. In the
+       model position 1 is formed for every outcome of position 0. The
+       present RTL decides the four arrivals in a chain and is exact, at
+       0.46 decisions a cycle in this case, because the push-out engine
+       limits the rate.
+     - ``make loop-model`` (``tied64``, ``tied129``: 2.98 and 1.68
+       decisions a cycle, victims alternate, all four commit);
+       ``dr16_tied_64``, ``dr16_tied_129``
+   * - DR-17
+     - A 72-cell arrival falls back below a window of one-cell packets, S
+       straddles with 62 uncovered cells, a start and two later arrivals
+       follow.
+     - high
+     - Fallback only at the verdict bound, later claims served from the
+       straddler first, starts below it. The window extension of CP-6
+       names P and S within the bound in the model. In the present RTL the
+       case is a beyond-window claim with its region.
+     - ``make loop-model`` (``dr17``, equal to the exact policy);
+       ``dr17_straddler``, ``dr14_beyond_window``
+   * - DR-18
+     - A claim in cycle t and a start on the same one-packet queue in t+1
+       (or t) both take the packet.
+     - high
+     - Claim state registered in the decision's own cycle, starts applied
+       first in their cycle. The present RTL does both.
+     - ``start_claim_meeting``, ``start_claim_consecutive``
+   * - DR-19
+     - A hot queue of one-cell packets from reclaimed cells takes 2.98 claims
+       a cycle, and a walk over runs refills two packets a round trip.
+     - high
+     - Packet descriptors in blocks of eight, one block read refills eight
+       packets. Not built in the RTL. In the model a read latency of up to
+       five cycles keeps the window of 16 supplied.
+     - ``make loop-model`` (``hot_queue``, ``hot_queue129``); in the RTL
+       ``hot_queue_129`` and ``hot_queue_64`` fail (known issues)
+   * - DR-20
+     - The guess-and-check loop still chains the free prefix, the cumulative
+       deficit, the cover and the port compares, about 4.0 ns.
+     - high
+     - Covers per arrival and candidate port in parallel, pattern constants
+       off the loop. The C model of the rule came first, as planned. The
+       loop RTL is not in the block, and ``make synth-loop`` still times the
+       chained loop.
+     - ``make loop-model``; ``make synth-loop`` (listed in the known issues)
+
+Review of the committed-prefix rule
+-----------------------------------
+
+The rule of doc/decision_loop.rst and its model were reviewed by working
+cases through the model. Every row was reproduced with the model, fixed in
+the rule, and each fix was shown to be needed by removing it in a copy of
+the model, except where the row says otherwise.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CP-1
+     - A queue holds the buffer and 64-byte class-0 arrivals go to its own
+       port on four pipes. Each is dropped, each drop stops the prefix, and
+       a verdict comes nine cycles after its descriptor.
+     - high
+     - A drop on its own port with nothing visible and no reservation keeps
+       the speculation and takes no claim offset.
+     - ``make loop-model`` (``own_port_drop``, 2.98 decisions a cycle)
+   * - CP-2
+     - 129-byte arrivals on three-cell victims leave a surplus on most
+       push-outs, the prefix stops, 1.50 decisions a cycle against 1.68, and
+       verdicts reach nine cycles.
+     - high
+     - Position 1 is formed for every outcome of position 0, so two
+       decisions commit every cycle, and ready is derived from that rate.
+       64-byte arrivals on two-cell victims are then decided at two a cycle
+       against 2.98 offered, within the bound (listed in the model's open
+       faults).
+     - ``make loop-model`` (``target1_3cell``, ready 100 %)
+   * - CP-3
+     - Mixed traffic: an emptied class or a two-class take stops every later
+       position, 1.46 decisions a cycle and verdicts at 17 cycles.
+     - high
+     - Such a take stops only later positions on the same port. Removing
+       this stop in a copy caused no mismatch in 50,000 cycles, so the
+       scenarios do not show that it is needed.
+     - ``make loop-model`` (``chaos1`` to ``chaos3``)
+   * - CP-4
+     - One jumbo arrival on a hot queue. Each fallback drops the refill reads
+       in flight and the window never recovers (93 % of push-outs fall
+       back, starts refused for 13,996 cycles).
+     - high
+     - A fallback trims the reads in flight by the packets it claimed.
+     - ``make loop-model`` (``hot_queue_jumbo``)
+   * - CP-5
+     - With a straddler report 200 cycles after its claim, starts wait on
+       every outstanding straddler of the queue for up to 3,938 cycles.
+     - high
+     - A start waits only if the head packet is the straddler. The report
+       latency is a parameter of the model, up to 300 cycles.
+     - ``make loop-model`` (``late_report``)
+   * - CP-6
+     - DR-17 with a full window: the fallback is forced at once and a class-0
+       arrival is dropped where the exact policy admits it.
+     - medium
+     - A window-short arrival on a full window borrows a two-block
+       extension and falls back only at its last decision cycle. One
+       extension is shared, so a second such queue still falls back (model
+       open faults).
+     - ``make loop-model`` (``dr17``)
+   * - CP-7
+     - The model's hold check misses a descriptor deferred in its last
+       cycle, and decisions made while a straddler is outstanding are not
+       checked.
+     - low
+     - The check uses ``<=``, and every decision is checked against a
+       serial reference on the loop's own view.
+     - ``make loop-model``
+   * - CP-8
+     - The rule changes the decision and verdict timing of the interface
+       without saying so, and is silent on reset.
+     - low
+     - doc/decision_loop.rst states the change and the reset of every held
+       structure. doc/interface.rst changes when the loop is built.
+     - Documents
