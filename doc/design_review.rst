@@ -374,7 +374,9 @@ the model, except where the row says otherwise.
        checked.
      - low
      - The check uses ``<=``, and every decision is checked against a
-       serial reference on the loop's own view.
+       serial reference on the loop's own view. No scenario now defers a
+       descriptor in its last cycle, so the changed hold check was not
+       shown to matter.
      - ``make loop-model``
    * - CP-8
      - The rule changes the decision and verdict timing of the interface
