@@ -20,6 +20,7 @@ trap 'rm -f "$status"' EXIT
 
 poppy sim -f "$list" --top "$top" --seed "$seed" \
   --threads "${SIM_THREADS:-1}" --build-threads "${SIM_BUILD_THREADS:-1}" \
+  ${SIM_ERROR_LIMIT:+--stop-after-errors "$SIM_ERROR_LIMIT"} \
   --status "$status" --status-ended "$@"
 rc=$?
 
@@ -31,7 +32,7 @@ case "$state" in
     exit 1
     ;;
   stopped)
-    echo "sim: stopped by the simulation time limit" >&2
+    echo "sim: stopped by the simulation time limit or the error limit" >&2
     exit 1
     ;;
   *)
