@@ -35,7 +35,14 @@ RUNNER_ENV := BUILD=$(BUILD) JOBS=$(JOBS) CC=$(CC) CFLAGS="$(CFLAGS)" SIM="$(SIM
 	$(addprefix lint-verilator-,$(BUILDS)) $(addprefix lint-slang-,$(BUILDS)) \
 	$(addprefix elab-,$(BUILDS)) lint-tb lint-verilator-small
 
-ci: lint test elab formal formal-sim mutants coverage
+# the two lint stages are short and run side by side, every later stage fills the cores itself
+ci:
+	@$(MAKE) --no-print-directory -j $(JOBS) -O lint elab
+	@$(MAKE) --no-print-directory test
+	@$(MAKE) --no-print-directory formal
+	@$(MAKE) --no-print-directory formal-sim
+	@$(MAKE) --no-print-directory mutants
+	@$(MAKE) --no-print-directory coverage
 
 # lint
 

@@ -149,7 +149,10 @@ run_one() {
     return
   fi
 
-  (cd "$dir" && BUILD=build TEST_TIMEOUT=$MUTANT_TIMEOUT scripts/tests.sh run "$test" >/dev/null 2>&1)
+  # the first error decides, as the test passed on the unchanged design; without the
+  # limit a mutant that breaks a handshake can run on to its time limit
+  (cd "$dir" && BUILD=build TEST_TIMEOUT=$MUTANT_TIMEOUT SIM_ERROR_LIMIT=1 \
+    scripts/tests.sh run "$test" >/dev/null 2>&1)
   rc=$?
   case "$rc" in
     0) printf 'survived\t%s passes\n' "$test" >"$result" ;;
@@ -223,7 +226,13 @@ run() {
     printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test" >>"$to_run"
   done <"$selected"
 
+  # the rows of the longest tests first, by the test stage's time where it ran
   if [ -s "$to_run" ]; then
+    while IFS=$'\t' read -r id file line old new test; do
+      printf '%s\t' "$(cut -f 2 "$BUILD/test/$test.result" 2>/dev/null || echo 0)"
+      printf '%s\t%s\t%s\t%s\t%s\t%s\n' "$id" "$file" "$line" "$old" "$new" "$test"
+    done <"$to_run" | sort -t $'\t' -k 1,1nr -s | cut -f 2- >"$to_run.sorted"
+    mv "$to_run.sorted" "$to_run"
     echo "running $(wc -l <"$to_run") mutants on $JOBS jobs"
     awk '{ print NR }' "$to_run" | xargs -P "$JOBS" -n 1 "$0" one "$to_run"
   fi
@@ -275,7 +284,17 @@ case "${1:-}" in
     run "$@"
     ;;
   baseline)
-    if BUILD=$BUILD scripts/tests.sh run "$2" >"$OUT/baseline_$2.txt" 2>&1; then
+    # a pass of the test stage with the same seed and arguments stands, unless a
+    # source changed after it
+    earlier=$BUILD/test/$2
+    row=$(scripts/tests.sh names | awk -F '\t' -v name="$2" '$1 == name { print $2 "\t" $3; exit }')
+    if [ -f "$earlier.result" ] && [ -f "$earlier.run" ] &&
+      [ "$(cut -f 1 "$earlier.result")" = pass ] &&
+      [ "$(cut -f 2,3 "$earlier.run")" = "$row" ] &&
+      [ -z "$(find rtl dv tools scripts -type f -newer "$earlier.result" -print -quit)" ]; then
+      echo "$2: pass of $earlier.result reused ($(cut -f 3 "$earlier.result"))" >"$OUT/baseline_$2.txt"
+      echo pass >"$OUT/baseline_$2.status"
+    elif BUILD=$BUILD scripts/tests.sh run "$2" >"$OUT/baseline_$2.txt" 2>&1; then
       echo pass >"$OUT/baseline_$2.status"
     else
       echo fail >"$OUT/baseline_$2.status"

@@ -27,6 +27,7 @@ collect() {
 
   if [ "$kind" = all ] || [ "$kind" = model ]; then
     printf 'model\tmodel\t0\t\n'
+    printf 'loop_model\tloop\t1\t\n'
   fi
 
   if [ "$kind" = all ] || [ "$kind" = unit ]; then
@@ -69,7 +70,7 @@ run_one() {
   read -r -a words <<<"$args"
 
   start=$(date +%s)
-  rm -f "$OUT/$name.result"
+  rm -f "$OUT/$name.result" "$OUT/$name.run"
   : >"$log"
 
   case "$kind" in
@@ -92,6 +93,11 @@ run_one() {
           rc=2
         fi
       fi
+      ;;
+    loop)
+      timeout --kill-after=10 "$TEST_TIMEOUT" \
+        make --no-print-directory -s loop-model BUILD="$BUILD" LOOP_SEED="$seed" >>"$log" 2>&1
+      rc=$?
       ;;
     unit)
       local files=dv/unit/${name#unit_}/files.f
@@ -165,6 +171,8 @@ run_one() {
       ;;
   esac
   write_result "$name" "$status" "$(($(date +%s) - start))" "$detail"
+  # what the result was run with, so that a later step can tell whether it may reuse it
+  printf '%s\t%s\t%s\n' "$kind" "$seed" "$args" >"$OUT/$name.run"
   printf '  %-8s %s\n' "$status" "$name"
 }
 

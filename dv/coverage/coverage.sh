@@ -9,6 +9,8 @@ CFLAGS=${CFLAGS:--O2 -Wall -std=c99}
 COVERAGE_MIN=${COVERAGE_MIN:-90}
 RUN_TIMEOUT=${RUN_TIMEOUT:-3600}
 BUILD_JOBS=${BUILD_JOBS:-2}
+# runs that add no point to the others, by name of the test list or unit_NAME
+COVERAGE_SKIP=${COVERAGE_SKIP:-}
 
 HERE=dv/coverage
 TB_LIST=dv/tb/tb.f
@@ -36,16 +38,25 @@ die() {
   exit 4
 }
 
+skipped() {
+  [[ " $COVERAGE_SKIP " == *" $1 "* ]] || return 1
+  echo "$1" >>"$OUT/skipped.txt"
+}
+
 # run table: name, build, seed, plusargs; build table: build, list, top, parameters
 collect() {
   local name seed args extra word build params plusargs bad skip dir
   : >"$OUT/builds.tsv"
   : >"$OUT/runs.tsv"
+  : >"$OUT/skipped.txt"
 
   while IFS=$'\t' read -r name seed args extra || [ -n "$name" ]; do
     case "$name" in
       '' | '#'*) continue ;;
     esac
+    if skipped "$name"; then
+      continue
+    fi
     params=""
     plusargs=""
     bad=""
@@ -77,6 +88,7 @@ collect() {
   for dir in dv/unit/*/; do
     [ -f "$dir/files.f" ] || continue
     name=$(basename "$dir")
+    skipped "unit_$name" && continue
     printf 'unit_%s\tdv/unit/%s/files.f\ttb_%s\t\n' "$name" "$name" "$name" >>"$OUT/builds.tsv"
     printf 'unit_%s\tunit_%s\t1\t\n' "$name" "$name" >>"$OUT/runs.tsv"
   done
@@ -230,6 +242,8 @@ awk -F '\t' -v script="$0" -v chains="$chains" '
   END { print "all:" runs; print ".PHONY: all" runs builds }' "$OUT/builds.tsv" "$OUT/runs.tsv" >"$jobs"
 echo "building $(wc -l <"$OUT/builds.tsv") models in $OUT/builds and running" \
   "$(wc -l <"$OUT/runs.tsv") simulations on $JOBS jobs, logs in $OUT/logs"
+[ -s "$OUT/skipped.txt" ] &&
+  echo "left out as adding no point: $(wc -l <"$OUT/skipped.txt") runs (COVERAGE_SKIP)"
 make --no-print-directory -r -f "$jobs" -j "$JOBS" all
 
 passed=0
@@ -237,6 +251,13 @@ failed=0
 known=0
 echo
 echo "runs"
+# a name left out that names no run is stale
+for name in $COVERAGE_SKIP; do
+  if ! grep -q -x -F "$name" "$OUT/skipped.txt"; then
+    printf '  %-8s %-28s names no run, remove it from COVERAGE_SKIP\n' stale "$name"
+    failed=$((failed + 1))
+  fi
+done
 while IFS=$'\t' read -r name _; do
   IFS=$'\t' read -r status seconds detail <"$OUT/results/$name"
   if [ "$status" != pass ] && reason=$(known_reason "$name"); then

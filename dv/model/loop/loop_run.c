@@ -1182,6 +1182,7 @@ int main(int argc, char **argv)
     printf("loop model: %d scenarios, %d with a mismatch, %d with a failed check, %d known "
            "failures, %d budgets missed\n",
            ran, mismatched, failed, known, missed);
+    printf("%d passed, %d failed\n", ran - mismatched - failed - known, mismatched + failed);
     if (mismatched)
         return EXIT_MISMATCH;
     if (failed)
