@@ -136,6 +136,23 @@ Test                         What it covers
                              arrivals and requests in the first cycle after initialization.
 ``dr15``                     Port 0 far longer than port 1, drained until it leads the
                              others by less than one cycle of changes, at 8,192 cells (DR-15).
+``dr16_tied_64``,            Ports 0 and 1 tie as the longest on a full buffer and four
+``dr16_tied_129``            class-7 arrivals a cycle go to ports 2 to 7. Every victim must
+                             be the exact one, and the victims alternate (DR-16).
+``four_longest_pushout``     Four same-cycle arrivals to the longest port, all four pushing
+                             out of lower classes of that port.
+``equal_ports_pushout``      Ports 0 to 6 of equal length, four same-cycle arrivals to
+                             port 7 that all push out, ties to the lower index and then in
+                             turn as the lengths change. With all eight ports equal an
+                             arrival's own cells make its port the longest, so no tie would
+                             be seen.
+``jumbo_one_cell_victims``   A 9,216-byte arrival whose victim port holds one-cell packets
+                             in its two lowest classes, so the claim takes 40 and 32 one-cell
+                             packets from two classes.
+``dr17_straddler``           Eight one-cell packets above P (54 cells), S (72) and H (5), with
+                             and without older packets below, a 72-cell arrival that reaches
+                             beyond the window so that S straddles, a dequeue request on the
+                             queue and two later arrivals (DR-17).
 ``decision_cases``           The directed cases of ``dv/tests/cases/decisions.tsv``, worked
                              by hand at 1,024 cells: window limit after a beyond claim,
                              reservations in the offer, own-port classes, malformed
@@ -249,10 +266,14 @@ Case                                                     Test
 Push-out and dequeue on a one-packet queue, same cycle   ``pushout_dequeue_meeting``,
                                                          ``start_claim_meeting``,
                                                          ``start_claim_consecutive``
-9,216-byte arrival with victims from two classes         ``jumbo_two_classes``
-Four same-cycle arrivals to the longest port             ``four_arrivals``
+9,216-byte arrival with victims from two classes         ``jumbo_two_classes``,
+                                                         ``jumbo_one_cell_victims``
+Four same-cycle arrivals to the longest port             ``four_arrivals``,
+                                                         ``four_longest_pushout``
 Equal port lengths                                       ``equal_ports``,
-                                                         ``equal_ports_in_cycle``
+                                                         ``equal_ports_in_cycle``,
+                                                         ``equal_ports_pushout``,
+                                                         ``dr16_tied_64``
 Surplus used by later arrivals of the same cycle         ``surplus_same_cycle``
 Claim beyond a window                                    ``dr14_beyond_window``,
                                                          ``decision_cases``
