@@ -63,7 +63,9 @@ dequeues them. Two builds come from one RTL: SBM-PO (push-out) and SBM-DT
 
 The specification is [doc/interface.rst](doc/interface.rst). The unit design is
 in [doc/design.rst](doc/design.rst) and the review of the plan in
-[doc/design_review.rst](doc/design_review.rst). The register header for
+[doc/design_review.rst](doc/design_review.rst). The committed-prefix rule
+that is to replace the chained decision loop, with its C model and figures,
+is in [doc/decision_loop.rst](doc/decision_loop.rst). The register header for
 software is [sw/sbm_regs.h](sw/sbm_regs.h).
 
 ## Layout
@@ -85,10 +87,12 @@ The test command is:
 make ci
 ```
 
-It runs `make lint test elab formal formal-sim mutants coverage`.
+It runs `make lint elab` side by side, then `make test formal formal-sim
+mutants coverage`.
 `make lint` runs Verilator `-Wall` and slang on both builds (and at the
 reduced size of the tests) and slang on the testbenches. `make test`
-runs the model self-test, the unit testbenches and every run of
+runs the model self-test, the decision-loop model (`make loop-model`), the
+unit testbenches and every run of
 `dv/tests/list.tsv` (both builds, short measurements of the targets
 included), and ends with an `N passed, M failed` line. `make elab` runs the
 synthesis tool's lint on both builds. `make formal` runs the proofs of
@@ -106,20 +110,23 @@ installs missing packages and calls the test command.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Verdict latency | exactly 4 cycles on each of 12,967 verdicts (limit 8) | `make test` (`target_inversions_short`), and asserted in every run |
-| Priority inversions, three-class mix | 0.00 % of 1,320 push-outs over 50,000 cycles at 1,024 cells (target 0.5 %), beyond-window decisions 0.38 % of push-outs. Before the tracked lists, 0.24 % over 600,000 cycles (`make targets`); that run has not been repeated | `make test` (`target_inversions_short`) |
-| Ingress ready, 129-byte push-out load | 22.60 % of 40,000 cycles at 1,024 cells, 73 % of arrivals pushing out (target 99.9 % of 1,000,000); 4.63 % on the single-walk design | `make test` (`target_ingress_short`) |
-| Ingress ready, full size and length | 39.10 % of 1,000,000 cycles at 65,536 cells in 11 rounds, 47.8 % of 1,563,940 arrivals pushing out and the rest dropped by the policy (target 99.9 %), run before unlinks were applied several a cycle; 33.37 % before the dispatcher issued several walks a cycle, 7.03 % on the single-walk design | `make targets` (`target_ingress_full`) |
-| Ingress ready, 64-byte line rate | 19.80 % of 20,000 cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
+| Verdict latency | exactly 4 cycles on each of 25,812 verdicts (limit 8) | `make test` (`target_stress_mix_short`), and asserted in every run |
+| Priority inversions, three-class stress mix | 0.00 % of 4,667 push-outs over 100,000 cycles at 1,024 cells, 94.4 % of arrivals meeting a full buffer (target 0.5 %). Evictions that a straddler's surplus would have avoided 0.56 % and policy drops that the exact policy would push out 9.90 %, both of push-outs | `make test` (`target_stress_mix_short`) |
+| Priority inversions, stress mix at full size | 6.37 % of push-outs over 1,000,000 cycles at 65,536 cells (target 0.5 %, missed), surplus evictions 11.40 % and deviating drops 6.76 %, 72.3 % of arrivals meeting a full buffer, one run | `make targets` (`target_stress_mix_full`) |
+| Priority inversions, older three-class mix | 0.00 % of 545 push-outs over 20,000 cycles at 1,024 cells, beyond-window decisions 0.55 % | `make test` (`target_inversions_short`) |
+| Ingress ready, 129-byte push-out load | 23.04 % of 8,000 cycles at 1,024 cells, 74.8 % of arrivals pushing out (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
+| Ingress ready, full size and length | 39.79 % of 1,000,000 cycles at 65,536 cells, 47.7 % of arrivals pushing out and the rest dropped by the policy, 1.12 decisions per cycle (target 99.9 %); 39.10 % before unlinks were applied several a cycle, 7.03 % on the single-walk design | `make targets` (`target_ingress_full`) |
+| Ingress ready, 64-byte line rate | 20.10 % of cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
 | Hot queue of one-cell packets | 0.183 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.113 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make test` (`hot_queue_129`, `hot_queue_64`, listed known failures) |
-| Throughput against the ideal model | 21.1 % short over 50,000 cycles at 1,024 cells (36,412 cells delivered against 46,158; target within 1 % either way) | `make test` (`target_throughput_short`) |
-| Fragmentation overhead | skewed 0.0 % of 52,824 arrivals and uniform 0.0 % of 18,724, over 150 bursts at 1,024 cells with 99.6 % and 97.5 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
+| Throughput against the ideal model | 19.5 % short over 20,000 cycles at 1,024 cells (target within 1 % either way) | `make test` (`target_throughput_short`) |
+| Fragmentation overhead | skewed 0.0 % of 22,176 arrivals and uniform 0.0 % of 6,848, over 60 bursts at 1,024 cells with 99.5 % and 96.2 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
 | Throughput against the ideal model, full size | 0.86 % short of the ideal model over 1,000,000 cycles at 65,536 cells (1,137,278 cells delivered against 1,147,158; target within 1 % either way), run before unlinks were applied several a cycle | `make targets` (`target_throughput_full`) |
 | Fragmentation overhead, full size | uniform 0.0000 % of 164,912 arrivals (target 0.5 %), skewed 0.0000 % of 308,812 and Zipfian 0.0000 % of 186,212 (target 0.2 %), each over 3,000 bursts at 65,536 cells with 53.1 %, 82.4 % and 63.8 % of arrivals meeting a full buffer, run before unlinks were applied several a cycle | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
-| Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -639 ps `link_mem`, -15 ps `free_cells`. The other five units meet the clock | `make synth`; `link_mem` again after its unlink change by `make synth-unit-link_mem` |
-| Decision loop alone, full size | -10,071 ps, 69,095 um2 | `make synth-loop` |
+| Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -639 ps `link_mem`. The other six units meet the clock, `free_cells` by 19 ps | `make synth`; `link_mem` and `free_cells` again after their changes by `make synth-unit-link_mem` and `make synth-unit-free_cells` |
+| Decision loop alone, full size | -10,071 ps, 69,095 um2 (the chained loop of the present RTL) | `make synth-loop` |
+| Committed-prefix decision rule, C model | Over 1,000,000 cycles at 65,536 cells: 1.68 decisions per cycle and ingress ready 100 % with 129-byte arrivals all pushing out, 2.98 decisions per cycle at 64-byte line rate with equal ports, tied victim ports and one hot victim queue, 0.006 % inversions on the model's stress mix, every verdict within 8 cycles and every decision equal to a serial reference. Not yet in the RTL (doc/decision_loop.rst) | `make loop-model LOOP_CYCLES=1000000` |
 | Cells, registers, area, full size | 2,168,713 cells, 173,090 registers, 819,891 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
-| Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
+| Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle, eight grants in every cycle of a measured window, sixteen cells freed in one cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 55 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 
@@ -128,8 +135,10 @@ The target figures and their set-ups are described in
 [doc/synthesis.rst](doc/synthesis.rst). The figures of `make test` come from
 its short runs at 1,024 cells. The full-size rows of `make targets` (65,536
 cells, about 1,000,000 cycles each) were run on the four-lane design with
-the dispatcher of several walks a cycle, before the link memory applied
-several unlinks a cycle, each in 27 to 74 minutes on a loaded machine. The 1,024-cell rows of
+the dispatcher of several walks a cycle, each in 12 to 74 minutes on a loaded
+machine. `target_ingress_full` and `target_stress_mix_full` were run on the
+present design, the other full-size rows before the link memory applied
+several unlinks a cycle. The 1,024-cell rows of
 `make targets` were not repeated after the link memory was banked. No layout
 (`make pnr`) has been run. `make synth` builds the block unit by unit,
 because the whole block in one run did not fit beside other work in the
@@ -139,12 +148,12 @@ machine's memory.
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy`, `link_mem` and `free_cells` by 745, 639 and 15 ps (doc/synthesis.rst). A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The full carry-select loop of the architecture is not built (design review DR-8, DR-11, doc/synthesis.rst). |
+| Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy` and `link_mem` by 745 and 639 ps (doc/synthesis.rst). In the DT build `admit` misses by 2,061 ps, on the paths from the dequeue starts to the corrected port lengths (`make synth-unit-admit SYNTH_PARAMETERS_admit="NUM_CELLS=65536 PUSHOUT=0 READ_LATENCY=4"`), so its plain chain does not meet the clock either. A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The committed-prefix loop that replaces it has its rule and a cycle-level C model (doc/decision_loop.rst, `make loop-model`), reviewed (CP-1 to CP-8), but no RTL in the block (design review DR-8, DR-11, DR-20). |
 | Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
-| Victim class outside the inversion mix | Measured as the testbench's inversion share, the push-outs of the full-size runs differ in victim class from the exact policy in 56.0 % of push-outs in `target_ingress_full` and 5.6 to 10.2 % in the throughput and fragmentation runs, with no victim-port deviation. Target 3 is measured only on its three-class mix, where it is met. |
-| Policy drops under push-out load | In `target_ingress_full` every one of the 816,802 policy drops is an arrival that the exact policy would have admitted by push-out. A claim beyond a queue's window holds the later claims of that queue until its report, and the decisions drop what they cannot name (R-3). |
+| Priority inversions at full size | On the three-class stress mix at 65,536 cells over 1,000,000 cycles, 6.37 % of push-outs take another victim class than the exact policy (target 0.5 %, missed), a further 11.40 % are evictions that a straddler's surplus would have avoided, and policy drops that the exact policy would push out come to 6.76 % of push-outs, with 72.3 % of arrivals meeting a full buffer (one run of the `target_stress_mix_full` row of `make targets`). In `target_ingress_full` 56.0 % of push-outs take another victim class. The windows limit what a class offers, which the present specification allows and the requirements' policy does not. |
+| Policy drops under push-out load | In `target_ingress_full` every one of the 831,966 policy drops is an arrival that the exact policy would have admitted by push-out. A claim beyond a queue's window holds the later claims of that queue until its report, and the decisions drop what they cannot name (R-3). |
 | Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. No test reaches this. A change that counts the packets spliced after the claim instead failed the link memory's unit testbench with four lanes and was not kept. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
@@ -153,7 +162,7 @@ machine's memory.
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
-| CI time | `.ci/run` took 34 minutes (2,042 s) on a clean clone on this machine (8 cores), against the half-hour aim. Lint and the test stage took about 10 minutes, formal and formal-sim about 9, mutants about 4 and coverage about 11. |
+| CI time on two cores | `.ci/run` took 26 minutes (1,541 s) on a clean clone on an 8-core machine shared with other work: lint and synthesis lint under a minute, the test stage 10, formal and formal-sim 8, mutants 2 and coverage 5. From the processor time of each step, about 6,900 s in all, a two-core machine would need about 59 minutes, against the half-hour aim. The longest runs of the test stage (`old_head_wrap`, `reset_full_65536`, `start_claim_consecutive`, `pushout_dequeue_meeting`) have no shorter form that still reaches their case. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
-| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (431 of 432) and 100 % of branch points (678 of 678) of the RTL, and all 36 cover points (dv/coverage/README.rst). |
+| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (435 of 436) and 100 % of branch points (676 of 676) of the RTL, and all 36 cover points, with the 19 runs that are not left out as adding no point (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
