@@ -1074,6 +1074,36 @@ void loop_evaluate(const loop_state *state, loop_cycle *cycle, int64_t now)
     commit_prefix(state, cycle, now);
 }
 
+/* first steps of a serial decision: the visible free count, then the deficit
+   and the victim port, or -1 for an admission */
+static int serial_victim(int free, const int *plen, const loop_arrival *arrival,
+                         loop_result *result)
+{
+    int n = arrival->cells;
+    int visible = free - arrival->hold;
+    if (visible < 0)
+        visible = 0;
+    if (visible > free)
+        visible = free;
+    result->visible = visible;
+    if (visible >= n) {
+        result->verdict = LOOP_ADMIT;
+        return -1;
+    }
+    result->deficit = n - visible;
+
+    int victim = 0;
+    int best = -1;
+    for (int port = 0; port < LOOP_PORTS; port++) {
+        int score = plen[port] + (port == arrival->port ? n : 0);
+        if (score > best) {
+            best = score;
+            victim = port;
+        }
+    }
+    return victim;
+}
+
 /* serial reference, on the exact view: a straddler's uncovered cells are
    free at once and its packet is gone */
 
@@ -1081,7 +1111,6 @@ void loop_serial_decide(const loop_state *state, const loop_arrival *arrival, lo
 {
     int free = state->free;
     int plen[LOOP_PORTS];
-    int n = arrival->cells;
 
     memset(result, 0, sizeof *result);
     result->victim_port = -1;
@@ -1094,29 +1123,10 @@ void loop_serial_decide(const loop_state *state, const loop_arrival *arrival, lo
         plen[queue / LOOP_CLASSES] -= state->queue[queue].partial_cells;
     }
 
-    int visible = free - arrival->hold;
-    if (visible < 0)
-        visible = 0;
-    if (visible > free)
-        visible = free;
-    result->visible = visible;
-    if (visible >= n) {
-        result->verdict = LOOP_ADMIT;
+    int victim = serial_victim(free, plen, arrival, result);
+    if (victim < 0)
         return;
-    }
-
-    int deficit = n - visible;
-    result->deficit = deficit;
-
-    int victim = 0;
-    int best = -1;
-    for (int port = 0; port < LOOP_PORTS; port++) {
-        int score = plen[port] + (port == arrival->port ? n : 0);
-        if (score > best) {
-            best = score;
-            victim = port;
-        }
-    }
+    int deficit = result->deficit;
 
     int limit = victim == arrival->port ? arrival->cls : LOOP_CLASSES;
     int offer[LOOP_CLASSES] = {0};
@@ -1161,35 +1171,14 @@ void loop_serial_decide(const loop_state *state, const loop_arrival *arrival, lo
 void loop_view_decide(const loop_state *state, const loop_arrival *arrival, int fallback,
                       loop_result *result)
 {
-    int n = arrival->cells;
-
     memset(result, 0, sizeof *result);
     result->victim_port = -1;
     result->victim_class = -1;
 
-    int visible = state->free - arrival->hold;
-    if (visible < 0)
-        visible = 0;
-    if (visible > state->free)
-        visible = state->free;
-    result->visible = visible;
-    if (visible >= n) {
-        result->verdict = LOOP_ADMIT;
+    int victim = serial_victim(state->free, state->plen, arrival, result);
+    if (victim < 0)
         return;
-    }
-
-    int deficit = n - visible;
-    result->deficit = deficit;
-
-    int victim = 0;
-    int best = -1;
-    for (int port = 0; port < LOOP_PORTS; port++) {
-        int score = state->plen[port] + (port == arrival->port ? n : 0);
-        if (score > best) {
-            best = score;
-            victim = port;
-        }
-    }
+    int deficit = result->deficit;
 
     int limit = victim == arrival->port ? arrival->cls : LOOP_CLASSES;
     int offer[LOOP_CLASSES] = {0};
