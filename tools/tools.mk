@@ -2,6 +2,9 @@
 SIM ?= tools/sim.sh
 SIM_THREADS ?= 1
 export SIM_THREADS
+# a line of the log in which the simulator reports an error ($error, $fatal or an assertion)
+SIM_ERROR_LINE ?= ^(ERROR|FATAL):
+export SIM_ERROR_LINE
 
 # synthesis lint: TOP LOG [ARG...]
 ELAB ?= tools/elab.sh
