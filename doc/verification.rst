@@ -90,6 +90,17 @@ The runs are listed in ``dv/tests/list.tsv`` and run by ``make test``.
 Unless stated, a run uses ``NUM_CELLS`` = 1024 so that the buffer fills
 quickly.
 
+A run that fails for a known reason is listed in ``dv/tests/known_issues.tsv``
+with the check it fails and the reason. An error line is a line of the run's
+log in which the simulator reports an error, which is every failed check of
+the testbench, failed assertion and ``$fatal``. A listed run is counted as
+known, and not as failed, only when it ran to its end (it built, met no time
+limit and printed its ``N passed, M failed`` line), logged at least one error
+line, and every error line matches the entry's check, an extended regular
+expression. Any other failure of a listed run is counted as failed, and so
+is a listed run whose entry does not have exactly three fields. ``make test``
+and ``make coverage`` apply the same rule through ``scripts/known_issue.sh``.
+
 ============================ ===================================================================
 Test                         What it covers
 ============================ ===================================================================

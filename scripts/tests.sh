@@ -9,6 +9,8 @@ CFLAGS=${CFLAGS:--O2 -Wall -std=c99}
 # a wall-clock guard only, as every test also has its own cycle limit
 TEST_TIMEOUT=${TEST_TIMEOUT:-1800}
 SIM=${SIM:-}
+# the lines in which the simulator reports an error, set with SIM
+SIM_ERROR_LINE=${SIM_ERROR_LINE:-}
 
 MODEL_SOURCES="dv/model/test_model.c dv/model/sbm_model.c"
 TB_LIST=dv/tb/tb.f
@@ -61,11 +63,28 @@ write_result() {
   printf '%s\t%s\t%s\n' "$2" "$3" "$4" >"$OUT/$1.result"
 }
 
+# A failed run with an entry in the known issues counts as known only when it
+# ran to its end and every error line of its log matches the entry's check.
+# The verdict file holds known or fail, then the reason or what differs.
+write_known() {
+  local name=$1 status=$2 ended=$3 log=$4 why
+  rm -f "$OUT/$name.known"
+  [ "$status" = pass ] && return
+  scripts/known_issue.sh listed "$name" || return
+  if [ "$status" != fail ] || [ "$ended" -eq 0 ]; then
+    printf 'fail\tdid not run to its end (%s)\n' "$status" >"$OUT/$name.known"
+  elif why=$(scripts/known_issue.sh check "$name" "$log" "$SIM_ERROR_LINE"); then
+    printf 'known\t%s\n' "$why" >"$OUT/$name.known"
+  else
+    printf 'fail\t%s\n' "$why" >"$OUT/$name.known"
+  fi
+}
+
 # status: pass, fail, build, timeout or missing
 run_one() {
   local name=$1 kind=$2 seed=$3 args=$4
   local log=$OUT/$name.log
-  local start rc status detail line passed failed
+  local start rc status detail line passed failed ended
   local -a words=()
   read -r -a words <<<"$args"
 
@@ -171,19 +190,17 @@ run_one() {
       ;;
   esac
   write_result "$name" "$status" "$(($(date +%s) - start))" "$detail"
+  ended=0
+  [ "$rc" -le 1 ] && [ -n "$line" ] && ended=1
+  write_known "$name" "$status" "$ended" "$log"
   # what the result was run with, so that a later step can tell whether it may reuse it
   printf '%s\t%s\t%s\n' "$kind" "$seed" "$args" >"$OUT/$name.run"
   printf '  %-8s %s\n' "$status" "$name"
 }
 
-known_reason() {
-  [ -f "$KNOWN_ISSUES" ] || return 1
-  awk -F '\t' -v name="$1" '$1 == name { print ($2 == "" ? "no reason given" : $2); found = 1 } END { exit !found }' "$KNOWN_ISSUES"
-}
-
 summary() {
   local table=$1
-  local name kind seed args status seconds detail reason
+  local name kind seed args status seconds detail verdict reason
   local passed=0 failed=0 known=0
 
   echo
@@ -196,14 +213,19 @@ summary() {
       seconds=0
       detail="no result"
     fi
-    if reason=$(known_reason "$name"); then
-      if [ "$status" = pass ]; then
-        printf '  %-8s %-28s %5ss  known issue passes, remove it from %s\n' fixed "$name" "$seconds" "$KNOWN_ISSUES"
-        passed=$((passed + 1))
-      else
-        printf '  %-8s %-28s %5ss  %s (%s)\n' known "$name" "$seconds" "$detail" "$reason"
-        known=$((known + 1))
-      fi
+    verdict=""
+    reason=""
+    [ -f "$OUT/$name.known" ] && IFS=$'\t' read -r verdict reason <"$OUT/$name.known"
+    if [ "$status" = pass ] && scripts/known_issue.sh listed "$name"; then
+      printf '  %-8s %-28s %5ss  known issue passes, remove it from %s\n' fixed "$name" "$seconds" "$KNOWN_ISSUES"
+      passed=$((passed + 1))
+    elif [ "$verdict" = known ]; then
+      printf '  %-8s %-28s %5ss  %s (%s)\n' known "$name" "$seconds" "$detail" "$reason"
+      known=$((known + 1))
+    elif [ "$verdict" = fail ]; then
+      printf '  %-8s %-28s %5ss  %s, not its known failure: %s, log %s\n' "$status" "$name" \
+        "$seconds" "$detail" "$reason" "$OUT/$name.log"
+      failed=$((failed + 1))
     elif [ "$status" = pass ]; then
       printf '  %-8s %-28s %5ss  %s\n' pass "$name" "$seconds" "$detail"
       passed=$((passed + 1))
@@ -214,7 +236,7 @@ summary() {
   done <"$table"
 
   if [ -f "$KNOWN_ISSUES" ]; then
-    while IFS=$'\t' read -r name reason; do
+    while IFS=$'\t' read -r name _; do
       case "$name" in '' | '#'*) continue ;; esac
       if ! cut -f 1 "$table" | grep -q -x -F "$name"; then
         [ "$(basename "$table")" = runs.tsv ] &&
@@ -278,6 +300,14 @@ case "$mode" in
     run_one "$name" "$kind" "$seed" "$args"
     IFS=$'\t' read -r status seconds detail <"$OUT/$name.result"
     echo "$name seed $seed: $status in $seconds s ($detail), log $OUT/$name.log"
+    if [ -f "$OUT/$name.known" ]; then
+      IFS=$'\t' read -r verdict reason <"$OUT/$name.known"
+      if [ "$verdict" = known ]; then
+        echo "$name: the known failure of $KNOWN_ISSUES"
+      else
+        echo "$name: listed in $KNOWN_ISSUES, but not its known failure: $reason"
+      fi
+    fi
     case "$status" in
       pass) exit 0 ;;
       fail) exit 1 ;;

@@ -15,8 +15,9 @@ COVERAGE_SKIP=${COVERAGE_SKIP:-}
 HERE=dv/coverage
 TB_LIST=dv/tb/tb.f
 TEST_LIST=dv/tests/list.tsv
-KNOWN_ISSUES=dv/tests/known_issues.tsv
 EXCLUSIONS=$HERE/exclusions.tsv
+# a line in which Verilator reports an error or a failed assertion
+ERROR_LINE='^(\[[0-9]+\] )?%(Error|Fatal)'
 # IMPURE is the note on every out-of-line task that reads the testbench's signals
 VERILATOR_FLAGS=(--binary --timing --assert --coverage-line --coverage-user
   --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style -Wno-IMPURE
@@ -147,7 +148,7 @@ build_one() {
 
 # result: status, seconds, detail
 run_one() {
-  local name build seed plusargs log data start rc line passed failed errors status detail
+  local name build seed plusargs log data start rc line passed failed errors status detail why
   IFS=$'\t' read -r name build seed plusargs < <(sed -n "${1}p" "$OUT/runs.tsv")
   log=$OUT/logs/$name.log
   data=$OUT/data/$name.dat
@@ -177,7 +178,7 @@ run_one() {
   passed=${line%% passed*}
   failed=${line#*, }
   failed=${failed%% failed*}
-  errors=$(grep -c -E '^(\[[0-9]+\] )?%Error' "$log")
+  errors=$(grep -c -E "$ERROR_LINE" "$log")
 
   status=fail
   if [ "$rc" -eq 124 ] || [ "$rc" -eq 137 ]; then
@@ -196,12 +197,18 @@ run_one() {
   fi
   [ -s "$data" ] || detail="$detail, no coverage written"
   printf '%s\t%s\t%s\n' "$status" "$(($(date +%s) - start))" "$detail" >"$OUT/results/$name"
-  printf '  %-8s %s\n' "$status" "$name"
-}
 
-known_reason() {
-  [ -f "$KNOWN_ISSUES" ] || return 1
-  awk -F '\t' -v name="$1" '$1 == name { print ($2 == "" ? "no reason given" : $2); found = 1 } END { exit !found }' "$KNOWN_ISSUES"
+  # a listed run is known only when it ended and every error line matches its check
+  if [ "$status" = fail ] && scripts/known_issue.sh listed "$name"; then
+    if [ "$rc" -ne 0 ] || [ -z "$line" ]; then
+      printf 'fail\tdid not run to its end\n' >"$OUT/known/$name"
+    elif why=$(scripts/known_issue.sh check "$name" "$log" "$ERROR_LINE"); then
+      printf 'known\t%s\n' "$why" >"$OUT/known/$name"
+    else
+      printf 'fail\t%s\n' "$why" >"$OUT/known/$name"
+    fi
+  fi
+  printf '  %-8s %s\n' "$status" "$name"
 }
 
 case "${1:-all}" in
@@ -220,8 +227,8 @@ esac
 [ -f "$TEST_LIST" ] || die "$TEST_LIST not found"
 [ -f "$EXCLUSIONS" ] || die "$EXCLUSIONS not found"
 command -v verilator >/dev/null || die "verilator is not on PATH"
-rm -rf "$OUT/data" "$OUT/logs" "$OUT/results" "$OUT/annotated"
-mkdir -p "$OUT/builds" "$OUT/data" "$OUT/logs" "$OUT/results"
+rm -rf "$OUT/data" "$OUT/logs" "$OUT/results" "$OUT/known" "$OUT/annotated"
+mkdir -p "$OUT/builds" "$OUT/data" "$OUT/logs" "$OUT/results" "$OUT/known"
 collect
 
 # Runs start as soon as their own model is built, in list order. Builds wait
@@ -260,9 +267,16 @@ for name in $COVERAGE_SKIP; do
 done
 while IFS=$'\t' read -r name _; do
   IFS=$'\t' read -r status seconds detail <"$OUT/results/$name"
-  if [ "$status" != pass ] && reason=$(known_reason "$name"); then
+  verdict=""
+  reason=""
+  [ -f "$OUT/known/$name" ] && IFS=$'\t' read -r verdict reason <"$OUT/known/$name"
+  if [ "$verdict" = known ]; then
     printf '  %-8s %-28s %5ss  %s (%s)\n' known "$name" "$seconds" "$detail" "$reason"
     known=$((known + 1))
+  elif [ "$verdict" = fail ]; then
+    printf '  %-8s %-28s %5ss  %s, not its known failure: %s, log %s\n' "$status" "$name" \
+      "$seconds" "$detail" "$reason" "$OUT/logs/$name.log"
+    failed=$((failed + 1))
   elif [ "$status" = pass ]; then
     printf '  %-8s %-28s %5ss  %s\n' pass "$name" "$seconds" "$detail"
     passed=$((passed + 1))
@@ -311,7 +325,7 @@ threshold_failed=$(echo "$line" | awk '{ print $4 }')
 echo "annotated sources in $OUT/annotated"
 
 # distinct failed assertions over all runs, most frequent first
-if cat "$OUT"/logs/*.log | grep -q -E '^(\[[0-9]+\] )?%Error: .*Assertion failed'; then
+if cat "$OUT"/logs/*.log | grep -q -E "$ERROR_LINE: .*Assertion failed"; then
   echo
   echo "failed assertions (failures, assertion)"
   cat "$OUT"/logs/*.log |
