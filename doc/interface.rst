@@ -133,6 +133,11 @@ the queue. ``s_desc_ready`` is low during reset and the initialization sweep
 and whenever internal queues cannot take four more descriptors. Ready is the
 same on the four pipes.
 
+Each pipe carries 200 Gb/s, counting 20 bytes of preamble and gap a packet.
+With every pipe offered descriptors of any lengths at that rate, every
+arrival admitted into free cells and ``m_wr_ready`` high, ``s_desc_ready``
+must be high in at least 99.9 % of cycles.
+
 Verdicts
 ~~~~~~~~
 
@@ -153,11 +158,23 @@ precedes ``m_wr_cell1`` in the packet. The testbench writes the packet's data
 into a cell in the cycle the cell's address is accepted.
 
 The addresses of one packet are distinct. An address given out on ``m_wr`` is
-free: it belongs to no packet that is in flight or queued, and any earlier
-read of it (see Dequeue) had its handshake at least ``READ_LATENCY`` cycles
-before. A packet's addresses may be delivered before, during or after its
-verdict cycle is long past. The first beat of a packet appears no earlier than
-its verdict.
+free from the first cycle in which it is presented with ``m_wr_valid``, not
+only from its handshake. In that cycle it belongs to no packet that is in
+flight or queued, and any earlier read of it (see Dequeue) had its handshake
+at least ``READ_LATENCY`` cycles before. A packet's addresses may be
+delivered before, during or after its verdict cycle is long past. The first
+beat of a packet appears no earlier than its verdict.
+
+While ``m_wr_ready`` of its pipe is high, the last address of a packet with
+its verdict in cycle ``v`` is accepted by cycle ``v + EVICT_WINDOW + 6356``
+(4,412,068 cycles at 1,024 cells), so a longer wait is a hang. The bound is
+derived from the design. Every cell that the verdict counts on is released
+by cycle ``v + EVICT_WINDOW``, because it is free, is read, or belongs to a
+packet of a claim decided by then. The released runs of the four eviction
+lanes then pass the free port within 5,140 cycles (514 runs, one each 10
+cycles). At most 16 packets of up to 72 cells wait on the pipe up to and
+including this one, and they get at least one cell a cycle (1,152 cycles).
+The last 64 cycles cover the free-cell manager and the address slots.
 
 A packet is *in flight* from its verdict until its last address is accepted.
 It then *commits*: it is appended to the tail of its queue and becomes
@@ -364,9 +381,10 @@ every packet committed to the queue after the claim. Every simulation run is
 checked against it.
 
 Named packets were fully accounted for at the decision, so their events
-change nothing in the state. A packet evicted for the beyond part covers
-``min(cells, rest of x)`` cells of its claim, and ``X(q)`` falls by that in
-``S(e+1)``. The straddler's ``s`` uncovered cells are surplus. In ``S(e+1)``
+change nothing in the state. Each packet evicted for the beyond part covers
+its own cells of the claim's ``x`` and the straddler covers the rest of
+``x``, whatever the order of the events, and ``X(q)`` falls by a packet's
+cover in ``S(e+1)``. The straddler's ``s`` uncovered cells are surplus. In ``S(e+1)``
 ``len(q)``, ``elig(q)``, ``plen`` and ``cells_below(q)`` fall by ``s`` and
 ``F`` rises by ``s``. The region ends when ``X(q)`` reaches 0. A started
 packet is never evicted, and an evicted packet never starts.
@@ -492,7 +510,8 @@ Offset      Name             Access Contents
 0x100+4q    ``QUEUE_LEN[q]`` RO     ``len(q)``.
 0x200+4q    ``ADMITS[q]``    RO     Packets admitted to ``q``, 32-bit, wraps.
 0x300+4q    ``DROPS[q]``     RO     Packets to ``q`` dropped by policy or threshold.
-0x400+4q    ``PUSHOUTS[q]``  RO     Packets evicted from ``q``.
+0x400+4q    ``PUSHOUTS[q]``  RO     Packets of ``q`` counted at their eviction events,
+                                    not at their claims.
 =========== ================ ====== ===================================================
 
 ``irq`` is high while any ``ERR_STATUS`` bit and its enable are both set.
@@ -502,7 +521,11 @@ bit in one cycle leave the bit set. The range and capacity checks of a write
 apply to the value after the byte strobes are merged. Bits outside a
 register's fields read as zero and are ignored on writes. An address that is
 not a multiple of four is unmapped. Occupancy and counter registers may lag
-the state by up to 8 cycles.
+the state by up to 8 cycles. A read of ``PUSHOUTS[q]`` whose access phase is
+in cycle ``w`` counts every eviction event of ``q`` up to cycle ``w - 8`` and
+none from cycle ``w`` on. A malformed descriptor sets ``ERR_STATUS[0]`` and
+adds one to ``MALFORMED`` in one cycle from its verdict ``v`` to ``v + 8``,
+so a read whose access phase is in cycle ``v + 8`` or later shows both.
 
 Reset and initialization
 ------------------------

@@ -314,7 +314,12 @@ Target                          Measurement
 =============================== ===================================================================
 Ingress ready (target 1)        129-byte packets on all four pipes at full load, classes 1 to 7 over
                                 a class-0 backlog that is refilled in rounds, so that the buffer
-                                stays full and arrivals push out. Ready of pipe 0 is counted after
+                                stays full and arrivals push out. At full load every pipe offers a
+                                descriptor in every cycle, which is more than its 200 Gb/s (0.42
+                                descriptors a cycle with 20 bytes of preamble and gap). An offer
+                                made while the pipe still holds a descriptor waits in the source
+                                until that handshake and is never lost, so valid is high in every
+                                cycle. Ready of pipe 0 is counted after
                                 the free count reaches zero and a push-out is seen, summed over
                                 rounds to 500,000 cycles at 1,024 cells and 1,000,000 at 65,536
                                 cells (``target_ingress_full``).
@@ -351,6 +356,30 @@ Throughput (target 5)           Cells delivered by the block over one offered tr
                                 ideal model on the same trace. The difference either way must be
                                 at most 1 % of the ideal model's cells.
 =============================== ===================================================================
+
+The stress mix of target 3 offers a descriptor on every pipe in every cycle,
+at full load as in target 1, with class 0, 3 or 7 and a length of 64, 129,
+576, 1,500 or 9,216 bytes drawn with equal chances. A port with no request
+valid or in progress raises a request in 1 % of cycles, for its highest
+non-empty class in the testbench's queues. Before the measurement the buffer
+is filled from empty under the rules of phase 0 until the model holds fewer
+than 72 free cells, and that fill is not measured. Each phase then lasts a
+quarter of the run, 25,000 cycles at 1,024 cells and 250,000 at 65,536. The
+figure depends on the phase length, so it holds only for these lengths.
+
+===== ================ ========================================================= ===========
+Phase Name             Arrival port                                              Not served
+===== ================ ========================================================= ===========
+0     ``equal``        Uniform over the eight ports.                             None
+1     ``tied_pair``    The shorter of ports 0 and 1 (port 0 on a tie), by the    0 and 1
+                       model's port lengths, while it holds fewer than 144 cells
+                       more than the longest of ports 2 to 7, and otherwise one
+                       of ports 2 to 7, drawn uniformly. Ports 0 and 1 stay tied
+                       as the longest, and the other six take their cells.
+2     ``half_port0``   Port 0 with one half, otherwise one of ports 1 to 7,      None
+                       drawn uniformly.
+3     ``zipf``         Port ``k`` with weight ``1 / (k + 1)``.                    None
+===== ================ ========================================================= ===========
 
 The ideal model (``dv/model/sbm_ideal.c``) applies the exact policy with the
 block's timing removed. An admitted packet is queued at once, a request is
@@ -698,6 +727,12 @@ Run                            Result      Note
 Known weaknesses
 ----------------
 
+* Some rules of the specification have no check. No run measures the
+  ingress rate with every arrival admitted into free cells, and the
+  testbench does not bound the time from a verdict to the packet's last
+  address. It checks that an address is free at its handshake, not in the
+  first cycle it is presented, and it compares ``PUSHOUTS``, ``MALFORMED``
+  and ``ERR_STATUS[0]`` with the port events only after traffic stops.
 * ``EVICT_WINDOW`` is a worst case over all traffic, 4,405,712 cycles at
   1,024 cells, and no run is that long. The longest time measured from a
   verdict to its claim's last event is 315 cycles (``lanes_random``), so a
