@@ -1327,6 +1327,7 @@ module tb #(
   `include "sbm_tb_dispatch_tests.svh"
   `include "sbm_tb_free_tests.svh"
   `include "sbm_tb_policy_tests.svh"
+  `include "sbm_tb_reset_tests.svh"
 
   initial begin
     s_desc_valid = 0;
@@ -1363,6 +1364,7 @@ module tb #(
     else if (is_dispatch_test(test_name)) run_dispatch_test(test_name);
     else if (is_free_test(test_name)) run_free_test(test_name);
     else if (is_policy_test(test_name)) run_policy_test(test_name);
+    else if (is_reset_test(test_name)) run_reset_test(test_name);
     else run_test(test_name);
     model_finish();
     print_statistics();
