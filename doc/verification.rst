@@ -266,7 +266,32 @@ Test                         What it covers
                              25 evicted runs, 40 dequeued runs, 250 allocated cells and 10
                              cycles with evicted runs waiting, a dequeue run and an allocation
                              per 100 cycles.
+``reset_apb_in_reset``       ``rst_n`` low for 3 to 6 cycles while an APB master that is not reset
+                             with the block writes ``IRQ_ENABLE`` with its access phase one or two
+                             cycles before ``rst_n`` rises, and holds the write until
+                             ``s_apb_pready``. The write must complete in the second cycle with
+                             ``rst_n`` high and take effect. Both builds (``_dt``).
+``reset_apb_setup``          The same write with its setup phase in the last cycle with ``rst_n``
+                             low and its access phase in the first with it high. Both builds.
+``reset_edge_handshakes``    On an idle block, a descriptor, a dequeue request and the access
+                             phase of an APB write in the cycle whose closing edge is the first
+                             to sample ``rst_n`` low, for resets of 2 to 6 cycles. Each source
+                             holds its transfer. The descriptor and the request must be taken
+                             once, in the cycle their readies rise after the sweep, and get one
+                             verdict and one response, and the write must take effect. Both
+                             builds.
+``reset_one_cycle``          Push-out traffic at 256 cells for 300 to 1,500 cycles, then ``rst_n``
+                             low for exactly one cycle after a cycle with an eviction event, with
+                             fewer than 72 cells free and claimed packets not yet evicted, in
+                             three rounds. An APB read set up in the first cycle with ``rst_n``
+                             high must complete with no wait state. Seeds 1 to 3.
 ============================ ===================================================================
+
+Every reset test also counts, per reset, the cycles with ``rst_n`` low in
+which a ready output is high and the cycles after the first reset edge in
+which a valid output is high, and checks that ``s_desc_ready`` and
+``s_deq_ready`` rise in cycle ``r + NUM_CELLS / 64 + 1``, where ``r`` is the
+first cycle with ``rst_n`` high.
 
 Corner cases of the requirements
 --------------------------------
@@ -291,8 +316,12 @@ Claim beyond a window                                    ``dr14_beyond_window``,
 Reset with a full buffer and evictions in flight         ``reset_full``, ``reset_claims``,
                                                          ``reset_full_rate``,
                                                          ``reset_full_65536``,
-                                                         ``reset_lanes``
-Access in the first cycle after each reset               ``reset_full``, ``csr_registers``
+                                                         ``reset_lanes``, ``reset_one_cycle``
+Access in the first cycle after each reset               ``reset_full``, ``csr_registers``,
+                                                         ``reset_one_cycle``
+Transfers held through a reset or at its first edge      ``reset_apb_in_reset``,
+                                                         ``reset_apb_setup``,
+                                                         ``reset_edge_handshakes``
 Random initial state                                     ``random_init_*``
 Named and beyond claims of one queue in one cycle        ``claims_order_mixed``,
                                                          ``shared_chunk_eviction``
@@ -722,6 +751,25 @@ Run                            Result      Note
 ``dispatch_reset``             Passes      Seeds 1 and 2. Each reset came with claims of 9
                                            to 11 verdict cycles unevicted, up to 7 of them
                                            on one queue.
+``reset_apb_in_reset``         Fails       Both builds. ``s_apb_pready`` is high in every
+                                           cycle with ``rst_n`` low, so each of the 8 writes
+                                           completes in reset and ``IRQ_ENABLE`` then reads
+                                           0. ``s_desc_ready`` and ``s_deq_ready`` are high
+                                           in the first cycle of each reset.
+``reset_apb_setup``            Fails       Both builds. Each of the 4 writes completes in
+                                           the first cycle with ``rst_n`` high, a cycle
+                                           early, and has no effect.
+``reset_edge_handshakes``      Fails       Both builds. The three readies are high in the
+                                           cycle that ends at the first reset edge, and the
+                                           write at that edge is lost. The held descriptor
+                                           and request are taken once after the sweep.
+``reset_one_cycle``            Fails       Seeds 1 to 3, with 0 to 25 cells free and 2 to
+                                           22 claimed packets unevicted at the resets. The
+                                           scoreboard and the model pass. The readies are
+                                           high in the reset cycle, and assertions of the
+                                           address tree, admission, dequeue, free-cell,
+                                           push-out and port checkers fire at the edge after
+                                           it on transfers that the reset drops.
 ============================== =========== ==================================================
 
 Known weaknesses
