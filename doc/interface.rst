@@ -524,8 +524,10 @@ not a multiple of four is unmapped. Occupancy and counter registers may lag
 the state by up to 8 cycles. A read of ``PUSHOUTS[q]`` whose access phase is
 in cycle ``w`` counts every eviction event of ``q`` up to cycle ``w - 8`` and
 none from cycle ``w`` on. A malformed descriptor sets ``ERR_STATUS[0]`` and
-adds one to ``MALFORMED`` in one cycle from its verdict ``v`` to ``v + 8``,
-so a read whose access phase is in cycle ``v + 8`` or later shows both.
+adds one to ``MALFORMED`` in one cycle from its verdict ``v`` to ``v + 8``.
+A read of ``MALFORMED`` whose access phase is in cycle ``v + 8`` or later
+counts it, and a read of ``ERR_STATUS`` from then on shows bit 0 unless a
+clear of the bit came after cycle ``v``.
 
 Reset and initialization
 ------------------------
