@@ -16,8 +16,8 @@ if [ "${1:-}" = "--summary" ]; then
   summary=$out/summary.rpt
   missing=""
   {
-    printf '%-12s %12s %16s %9s %10s %9s %12s %12s %7s %8s %8s\n' unit wns_ps tns_ps failing \
-      cells registers area_um2 macro_um2 macros peak_mb wall_s
+    printf '%-12s %12s %16s %9s %12s %10s %9s %12s %12s %7s %8s %8s\n' unit wns_ps tns_ps failing \
+      reset_wns_ps cells registers area_um2 macro_um2 macros peak_mb wall_s
     for unit in "$@"; do
       dir=$out/$unit
       if [ ! -s "$dir/results.rpt" ] || [ ! -s "$dir/endpoints.rpt" ] || [ ! -s "$dir/run.json" ]; then
@@ -34,8 +34,10 @@ if [ "${1:-}" = "--summary" ]; then
       macro_area=$(awk '$3 ~ /^fake/ { a += $2; n += $1 } END { printf "%.3f %d", a, n }' "$dir/cells.rpt")
       peak=$(grep -o '"peak_rss_mb": *[0-9]*' "$dir/run.json" | grep -o '[0-9]*$')
       wall=$(grep -o '"wall_s": *[0-9.]*' "$dir/run.json" | grep -o '[0-9.]*$')
-      printf '%-12s %12s %16s %9s %10s %9s %12s %12s %7s %8s %8s\n' "$unit" "$wns" "$tns" "$failing" \
-        "$cells" "$registers" "$area" ${macro_area} "$peak" "$wall"
+      reset_wns=$(awk '/^Endpoint/ { s = $4; sub(/,$/, "", s); if (n == 0 || s + 0 < w) w = s + 0; n++ } END { if (n) print w; else print "none" }' \
+        "$dir/reset_endpoints.rpt" 2>/dev/null)
+      printf '%-12s %12s %16s %9s %12s %10s %9s %12s %12s %7s %8s %8s\n' "$unit" "$wns" "$tns" "$failing" \
+        "${reset_wns:-none}" "$cells" "$registers" "$area" ${macro_area} "$peak" "$wall"
     done
   } >"$summary"
   cat "$summary"
@@ -102,7 +104,7 @@ fi
 
 missing=""
 for file in "$SYNTH_TOP.v" results.rpt wns.rpt tns.rpt paths.rpt paths_end.rpt endpoints.rpt \
-  cells.rpt area.rpt memories.rpt; do
+  cells.rpt area.rpt memories.rpt reset.rpt; do
   [ -s "$out/$file" ] || missing="$missing $file"
 done
 if [ -n "$missing" ]; then
@@ -116,6 +118,13 @@ echo "worst setup slack: $(tr -s ' \n' ' ' <"$out/wns.rpt")"
 echo "total negative slack: $(tr -s ' \n' ' ' <"$out/tns.rpt")"
 echo "area: $(tr -s ' \n' ' ' <"$out/area.rpt")"
 grep -E '^(cpu|peak memory)' "$out/results.rpt"
+
+# paths from rst_n: worst slack and failing endpoints
+reset_wns=$(awk '/^Endpoint/ { s = $4; sub(/,$/, "", s); if (n == 0 || s + 0 < w) w = s + 0; n++ } END { if (n) print w; else print "none" }' \
+  "$out/reset_endpoints.rpt")
+reset_failing=$(awk '/^Endpoint/ { s = $4; sub(/,$/, "", s); if (s + 0 < 0) n++ } END { print n + 0 }' \
+  "$out/reset_endpoints.rpt")
+echo "worst slack from rst_n: $reset_wns ($reset_failing failing endpoints)"
 
 # the ten worst paths with their logic levels (cells after the launching one, buffers included)
 awk '

@@ -37,3 +37,7 @@ report_checks -path_count 10 > $out/paths.rpt
 report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_memories > $out/memories.rpt
+
+# paths from the reset input, the worst in full and one line for each endpoint
+report_checks -from [get_ports rst_n] > $out/reset.rpt
+report_checks -from [get_ports rst_n] -path_count 50000 -format end > $out/reset_endpoints.rpt
