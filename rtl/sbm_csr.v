@@ -85,9 +85,12 @@ module sbm_csr #(
   reg [DATA_W-1:0] malformed_count_reg;
   reg [STEP_W-1:0] malformed_step_reg;
 
-  // The read mux and the write checks are registered in the setup phase, and the access phase
-  // only selects flops. APB holds address and write data stable across both phases. The
-  // capacity compare of a reservation write is left to the access phase, on the registered sum.
+  // A transfer is sampled in its first cycle with psel high and rst_n high, and completes in the
+  // next cycle from flops. That is the setup phase, or the first cycle out of reset for a
+  // transfer that its master held through the reset, which then takes one wait state. The
+  // capacity compare of a reservation write is left to the completing cycle, on the
+  // registered sum.
+  reg sampled_reg;
   reg refused_reg;
   reg write_resv_reg;
   reg write_alpha_reg;
@@ -107,8 +110,8 @@ module sbm_csr #(
   wire unused_inputs = &{1'b0, s_apb_pprot, s_apb_pstrb[3], s_apb_pwdata[DATA_W-1:RESV_W], adm_stat_queue};
 
   // apb phases
-  wire setup = s_apb_psel && !s_apb_penable;
-  wire access = s_apb_psel && s_apb_penable;
+  wire sample = s_apb_psel && !sampled_reg;
+  wire complete = s_apb_psel && s_apb_penable && sampled_reg && rst_n;
 
   // address decode
   wire [2:0] index = s_apb_paddr[4:2];
@@ -181,9 +184,10 @@ module sbm_csr #(
     hit_pushouts ? KIND_PUSHOUTS : hit_drops ? KIND_DROPS : KIND_ADMITS, queue
   };
 
-  // capture in the setup phase
+  // capture of the transfer
   always @(posedge clk) begin
     if (!rst_n) begin
+      sampled_reg          <= 1'b0;
       refused_reg          <= 1'b0;
       write_resv_reg       <= 1'b0;
       write_alpha_reg      <= 1'b0;
@@ -195,13 +199,14 @@ module sbm_csr #(
       resv_total_next_reg  <= {TOTAL_W{1'b0}};
       read_data_reg        <= {DATA_W{1'b0}};
     end else begin
-      refused_reg          <= setup && refused;
-      write_resv_reg       <= setup && s_apb_pwrite && hit_resv;
-      write_alpha_reg      <= setup && s_apb_pwrite && hit_alpha && !alpha_bad;
-      write_irq_enable_reg <= setup && s_apb_pwrite && hit_irq_enable;
-      write_err_status_reg <= setup && s_apb_pwrite && hit_err_status;
-      stats_select_reg     <= setup && !s_apb_pwrite && hit_counter;
-      if (setup) begin
+      sampled_reg          <= sample;
+      refused_reg          <= sample && refused;
+      write_resv_reg       <= sample && s_apb_pwrite && hit_resv;
+      write_alpha_reg      <= sample && s_apb_pwrite && hit_alpha && !alpha_bad;
+      write_irq_enable_reg <= sample && s_apb_pwrite && hit_irq_enable;
+      write_err_status_reg <= sample && s_apb_pwrite && hit_err_status;
+      stats_select_reg     <= sample && !s_apb_pwrite && hit_counter;
+      if (sample) begin
         write_index_reg     <= index;
         write_value_reg     <= write_value;
         resv_total_next_reg <= resv_total_next;
@@ -219,17 +224,17 @@ module sbm_csr #(
     end
   end
 
-  // register updates in the access phase
+  // register updates in the completing cycle
   wire resv_over = resv_total_next_reg > RESV_LIMIT;
   wire resv_refused = write_resv_reg && resv_over;
-  wire access_resv = access && write_resv_reg && !resv_over;
-  wire access_alpha = access && write_alpha_reg;
-  wire [ERR_W-1:0] err_clear = (access && write_err_status_reg) ? write_value_reg[ERR_W-1:0] :
+  wire complete_resv = complete && write_resv_reg && !resv_over;
+  wire complete_alpha = complete && write_alpha_reg;
+  wire [ERR_W-1:0] err_clear = (complete && write_err_status_reg) ? write_value_reg[ERR_W-1:0] :
       {ERR_W{1'b0}};
   wire [ERR_W-1:0] err_set;
   assign err_set[`SBM_ERR_MALFORMED] = malformed_step_reg != {STEP_W{1'b0}};
-  assign err_set[`SBM_ERR_RESV] = access && resv_refused;
-  assign err_set[`SBM_ERR_APB] = access && refused_reg && !resv_refused;
+  assign err_set[`SBM_ERR_RESV] = complete && resv_refused;
+  assign err_set[`SBM_ERR_APB] = complete && refused_reg && !resv_refused;
 
   always @(posedge clk) begin
     if (!rst_n) begin
@@ -241,12 +246,13 @@ module sbm_csr #(
       malformed_step_reg  <= {STEP_W{1'b0}};
       malformed_count_reg <= {DATA_W{1'b0}};
     end else begin
-      if (access_resv) begin
+      if (complete_resv) begin
         resv_reg[write_index_reg*RESV_W+:RESV_W] <= write_value_reg[RESV_W-1:0];
         resv_total_reg <= resv_total_next_reg;
       end
-      if (access_alpha) alpha_reg[write_index_reg*ALPHA_W+:ALPHA_W] <= write_value_reg[ALPHA_W-1:0];
-      if (access && write_irq_enable_reg) irq_enable_reg <= write_value_reg[ERR_W-1:0];
+      if (complete_alpha)
+        alpha_reg[write_index_reg*ALPHA_W+:ALPHA_W] <= write_value_reg[ALPHA_W-1:0];
+      if (complete && write_irq_enable_reg) irq_enable_reg <= write_value_reg[ERR_W-1:0];
       // a new error wins over a clear of the same bit in the same cycle
       err_status_reg <= (err_status_reg & ~err_clear) | err_set;
       malformed_step_reg <= malformed_step;
@@ -255,9 +261,9 @@ module sbm_csr #(
   end
 
   // outputs
-  assign s_apb_pready = 1'b1;
-  assign s_apb_pslverr = access && (refused_reg || resv_refused);
-  assign s_apb_prdata = (access && !s_apb_pwrite) ?
+  assign s_apb_pready = sampled_reg && rst_n;
+  assign s_apb_pslverr = complete && (refused_reg || resv_refused);
+  assign s_apb_prdata = (complete && !s_apb_pwrite) ?
       (stats_select_reg ? stats_read_data : read_data_reg) : {DATA_W{1'b0}};
   assign irq = |(err_status_reg & irq_enable_reg);
   assign csr_resv = resv_reg;

@@ -169,11 +169,21 @@ module sbm_top #(
   wire [                       4*`SBM_COVERED_W-1:0] po_report_covered;
   wire [                       4*`SBM_SURPLUS_W-1:0] po_report_surplus;
 
+  // stream readies of the units, before the reset gate
+  wire [                                        3:0] adm_desc_ready;
+  wire [                                        7:0] dq_deq_ready;
+
   // control
   wire [                          8*`SBM_RESV_W-1:0] csr_resv;
   wire [                         8*`SBM_ALPHA_W-1:0] csr_alpha;
   wire [                                        7:0] stats_read_addr;
   wire [                                       31:0] stats_read_data;
+
+  // The readies of the units are registers and keep their value through the cycle that ends at
+  // the first reset edge. They are gated with rst_n, so that no handshake completes at an edge
+  // that resets the block.
+  assign s_desc_ready = adm_desc_ready & {4{rst_n}};
+  assign s_deq_ready  = dq_deq_ready & {8{rst_n}};
 
   sbm_admit #(
       .NUM_CELLS   (NUM_CELLS),
@@ -184,7 +194,7 @@ module sbm_top #(
       .rst_n                 (rst_n),
       .init_done             (init_done),
       .s_desc_valid          (s_desc_valid),
-      .s_desc_ready          (s_desc_ready),
+      .s_desc_ready          (adm_desc_ready),
       .s_desc_port           (s_desc_port),
       .s_desc_class          (s_desc_class),
       .s_desc_length         (s_desc_length),
@@ -395,7 +405,7 @@ module sbm_top #(
       .rst_n              (rst_n),
       .init_done          (init_done),
       .s_deq_valid        (s_deq_valid),
-      .s_deq_ready        (s_deq_ready),
+      .s_deq_ready        (dq_deq_ready),
       .s_deq_class        (s_deq_class),
       .m_deq_valid        (m_deq_valid),
       .m_deq_ready        (m_deq_ready),
