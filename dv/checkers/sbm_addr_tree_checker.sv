@@ -42,13 +42,18 @@ module sbm_addr_tree_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       adm_valid |-> adm_cells >= 1 && adm_cells <= `SBM_MAX_CELLS);
 
+  // Every property that looks at the next edge starts only at an edge that samples rst_n high.
+  // After a reset of one cycle rst_n is high again at the next edge, and disable iff alone would
+  // let an attempt made at the reset edge check the state that the reset left.
+
   // allocation side: a request only grows until it is granted
   a_count_legal :
   assert property (@(posedge clk) disable iff (!rst_n) tr_alloc_count != 2'd3);
 
   a_request_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-      tr_alloc_count != 2'd0 && fc_alloc_grant < tr_alloc_count |=> tr_alloc_count != 2'd0 &&
+      rst_n && tr_alloc_count != 2'd0 && fc_alloc_grant < tr_alloc_count |=>
+      tr_alloc_count != 2'd0 &&
       $stable(
       tr_alloc_queue
   ));
@@ -72,7 +77,7 @@ module sbm_addr_tree_checker #(
   // write stream
   a_wr_hold :
   assert property (@(posedge clk) disable iff (!rst_n)
-      m_wr_valid && !m_wr_ready |=> m_wr_valid && $stable(
+      rst_n && m_wr_valid && !m_wr_ready |=> m_wr_valid && $stable(
       {m_wr_count, m_wr_cell0, m_wr_cell1, m_wr_last, tr_append_queue, tr_append_length}
   ));
 
@@ -89,7 +94,7 @@ module sbm_addr_tree_checker #(
   // the link memory may lower its ready only after an append
   a_append_ready_kept :
   assert property (@(posedge clk) disable iff (!rst_n)
-      lm_append_ready && !tr_append_valid |=> lm_append_ready);
+      rst_n && lm_append_ready && !tr_append_valid |=> lm_append_ready);
 
   a_append_matches :
   assert property (@(posedge clk) disable iff (!rst_n)

@@ -58,9 +58,11 @@ module sbm_admit_checker #(
     // one verdict exactly four cycles after each handshake
     // The handshake is written out rather than held in a generate-local wire. Verilator gives
     // such a wire, sampled alone in a sequence or $past, the history of the first iteration.
+    // A reset edge in between drops the descriptor, and after a reset of one cycle disable iff
+    // no longer holds when the verdict is due, so rst_n must be sampled high at every edge.
     assert property (@(posedge clk) disable iff (!rst_n)
-                     s_desc_valid[pipe] && s_desc_ready[pipe] |-> ##`SBM_VERDICT_LATENCY
-                     m_verdict_valid[pipe])
+                     rst_n && s_desc_valid[pipe] && s_desc_ready[pipe] ##1
+                     rst_n [* `SBM_VERDICT_LATENCY - 1] |=> m_verdict_valid[pipe])
     else $error("pipe %0d handshake without a verdict four cycles later", pipe);
     assert property (@(posedge clk) disable iff (!rst_n) m_verdict_valid[pipe] |-> $past(
         s_desc_valid[pipe] && s_desc_ready[pipe], `SBM_VERDICT_LATENCY

@@ -43,6 +43,7 @@ module sbm_csr_checker #(
 
   logic setup;
   logic access;
+  logic done;
   int address;
   int index;
   logic [RESV_W-1:0] mask;
@@ -64,6 +65,7 @@ module sbm_csr_checker #(
 
   assign setup = s_apb_psel && !s_apb_penable;
   assign access = s_apb_psel && s_apb_penable;
+  assign done = access && s_apb_pready;
   assign address = int'(s_apb_paddr);
   assign index = int'(s_apb_paddr[4:2]);
   assign mask = {s_apb_pstrb[2], {8{s_apb_pstrb[1]}}, {8{s_apb_pstrb[0]}}};
@@ -100,8 +102,8 @@ module sbm_csr_checker #(
 
   // accepted configuration writes, checked a cycle later
   always_ff @(posedge clk) begin
-    resv_written  <= rst_n && access && s_apb_pwrite && !s_apb_pslverr && hit_resv;
-    alpha_written <= rst_n && access && s_apb_pwrite && !s_apb_pslverr && hit_alpha;
+    resv_written  <= rst_n && done && s_apb_pwrite && !s_apb_pslverr && hit_resv;
+    alpha_written <= rst_n && done && s_apb_pwrite && !s_apb_pslverr && hit_alpha;
     written_index <= index;
     written_resv  <= resv_new;
     written_alpha <= alpha_new;
@@ -117,25 +119,33 @@ module sbm_csr_checker #(
   else $error("setup phase not followed by an access phase");
 
   a_stable_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) setup |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) setup || access && !s_apb_pready |=> $stable(
       {s_apb_pwrite, s_apb_paddr, s_apb_pwdata, s_apb_pstrb, s_apb_pprot}
   ))
-  else $error("transfer changed between setup and access");
+  else $error("transfer changed before its access phase ended");
+
+  a_held_until_ready :
+  assert property (@(posedge clk) disable iff (!rst_n) access && !s_apb_pready |=> access)
+  else $error("access phase ended with pready low");
 
   a_single_access_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) access |=> !s_apb_penable)
-  else $error("access phase longer than one cycle with pready high");
+  assert property (@(posedge clk) disable iff (!rst_n) done |=> !s_apb_penable)
+  else $error("access phase went on after pready");
 
   a_read_strobes_low :
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_psel && !s_apb_pwrite |-> s_apb_pstrb == 4'd0)
   else $error("pstrb set on a read");
 
-  a_ready_high :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready)
-  else $error("pready low");
+  // A transfer is sampled in a cycle with psel and rst_n high and pready low, and completes in
+  // the next cycle unless that cycle is in reset. A transfer that the master holds through a
+  // reset is therefore sampled again in the first cycle out of reset.
+  a_ready_timing :
+  assert property (@(posedge clk)
+      s_apb_pready == (rst_n && $past(rst_n) && $past(s_apb_psel) && !$past(s_apb_pready)))
+  else $error("pready %0b, expected %0b", s_apb_pready, !s_apb_pready);
 
   a_known_response :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> !$isunknown(
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> !$isunknown(
       {s_apb_prdata, s_apb_pslverr}
   ))
   else $error("unknown read data or pslverr in the access phase");
@@ -146,11 +156,11 @@ module sbm_csr_checker #(
 
   // pslverr rules
   a_error_only_in_access :
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pslverr |-> access)
-  else $error("pslverr outside the access phase");
+  assert property (@(posedge clk) s_apb_pslverr |-> done && rst_n)
+  else $error("pslverr outside the last cycle of an access phase");
 
   a_error_expected :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> s_apb_pslverr == expect_error)
+  assert property (@(posedge clk) disable iff (!rst_n) done |-> s_apb_pslverr == expect_error)
   else
     $error(
         "pslverr %0b for %s of 0x%03h, expected %0b",
@@ -162,7 +172,7 @@ module sbm_csr_checker #(
 
   a_refused_write_no_effect :
   assert property (@(posedge clk) disable iff (!rst_n)
-    access && s_apb_pwrite && s_apb_pslverr |=> $stable(
+    rst_n && done && s_apb_pwrite && s_apb_pslverr |=> $stable(
       csr_resv
   ) && $stable(
       csr_alpha
@@ -179,8 +189,9 @@ module sbm_csr_checker #(
     alpha_written |-> csr_alpha[written_index*ALPHA_W+:ALPHA_W] == written_alpha)
   else $error("accepted alpha write not applied");
 
+  // the sampled rst_n keeps an attempt at a reset edge from comparing with the reset values
   a_config_only_by_write :
-  assert property (@(posedge clk) disable iff (!rst_n) !(access && s_apb_pwrite) |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && !(done && s_apb_pwrite) |=> $stable(
       csr_resv
   ) && $stable(
       csr_alpha

@@ -65,6 +65,10 @@ module sbm_dequeue_checker #(
     else if (beat_handshake && m_deq_last) busy <= 1'b0;
   end
 
+  // Properties that look past the edge at which they start, or back from it, need rst_n sampled
+  // high at every edge in between. After a reset of one cycle, rst_n is high again at the next
+  // edge, so disable iff alone would compare the state that the reset left with the one before.
+
   // request stream
   ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) s_deq_ready |-> $past(init_done));
@@ -74,19 +78,20 @@ module sbm_dequeue_checker #(
 
   start_two_after_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_deq_valid && s_deq_ready |=> !dq_start_req ##1 dq_start_req && dq_start_class == $past(
+    rst_n && s_deq_valid && s_deq_ready ##1 rst_n |-> !dq_start_req ##1 dq_start_req &&
+      dq_start_class == $past(
       s_deq_class, 2
   ));
 
   start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && !occ_start_grant && !occ_start_empty |=> dq_start_req && $stable(
+    rst_n && dq_start_req && !occ_start_grant && !occ_start_empty |=> dq_start_req && $stable(
       dq_start_class
   ));
 
   start_answered :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && (occ_start_grant || occ_start_empty) |=> !dq_start_req);
+    rst_n && dq_start_req && (occ_start_grant || occ_start_empty) |=> !dq_start_req);
 
   answer_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(occ_start_grant && occ_start_empty));
@@ -98,14 +103,14 @@ module sbm_dequeue_checker #(
   // the first beat is valid exactly two cycles after the answer
   first_beat_timing :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && (occ_start_grant || occ_start_empty) |=> !m_deq_valid ##1
+    rst_n && dq_start_req && (occ_start_grant || occ_start_empty) ##1 rst_n |-> !m_deq_valid ##1
       m_deq_valid && m_deq_first && m_deq_empty == $past(
       occ_start_empty, 2
   ));
 
   first_beat_packet :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && occ_start_grant |-> ##2 m_deq_cell == $past(
+    rst_n && dq_start_req && occ_start_grant ##1 rst_n |=> m_deq_cell == $past(
       head_first_cell, 2
   ) && m_deq_length == $past(
       head_length, 2
@@ -114,7 +119,7 @@ module sbm_dequeue_checker #(
   // beats
   beat_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    m_deq_valid && !m_deq_ready |=> m_deq_valid &&
+    rst_n && m_deq_valid && !m_deq_ready |=> m_deq_valid &&
       $stable(
       {m_deq_cell, m_deq_first, m_deq_last, m_deq_length, m_deq_empty}
   ));
@@ -130,7 +135,7 @@ module sbm_dequeue_checker #(
   // entry reads
   read_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_read_valid && !lm_read_ready |=> dq_read_valid && $stable(
+    rst_n && dq_read_valid && !lm_read_ready |=> dq_read_valid && $stable(
       dq_read_addr
   ));
 
@@ -140,7 +145,7 @@ module sbm_dequeue_checker #(
   // frees
   free_held :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_free_valid && !fc_dq_free_ready |=> dq_free_valid && $stable(
+    rst_n && dq_free_valid && !fc_dq_free_ready |=> dq_free_valid && $stable(
       dq_free_run
   ));
 
@@ -151,7 +156,8 @@ module sbm_dequeue_checker #(
   // frees are in beat order, so the cells freed so far must have been read
   // by the handshakes of READ_LATENCY cycles ago
   free_after_read_latency :
-  assert property (@(posedge clk) disable iff (!rst_n) free_handshake |-> freed_now <= $past(
+  assert property (@(posedge clk) disable iff (!rst_n)
+    rst_n [* READ_LATENCY] ##1 free_handshake |-> freed_now <= $past(
       beats_now, READ_LATENCY
   ));
 

@@ -52,6 +52,11 @@ module sbm_free_cells_checker #(
   wire [SOURCES-1:0] free_ready = {fc_po_free_ready, fc_dq_free_ready};
   wire [SOURCES*FREE_W-1:0] free_runs = {po_free_run, dq_free_run};
 
+  // Properties that reach past the edge at which they start, or back from it, need rst_n sampled
+  // high at the edges in between, and waits end at a reset edge. After a reset of one cycle
+  // rst_n is high again at the next edge, so disable iff alone would check the state that the
+  // reset left against the state before it.
+
   // counts and bounds
   a_free_cells_bound :
   assert property (@(posedge clk) disable iff (!rst_n) fc_free_cells <= NUM_CELLS);
@@ -80,7 +85,7 @@ module sbm_free_cells_checker #(
       !init_done |-> fc_alloc_grant == 8'b0 && free_ready == '0 && pop_read == '0);
 
   a_init_done_holds :
-  assert property (@(posedge clk) disable iff (!rst_n) init_done |=> init_done);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && init_done |=> init_done);
 
   // allocation handshake
   for (genvar pipe = 0; pipe < 4; pipe++) begin : g_pipe
@@ -111,7 +116,7 @@ module sbm_free_cells_checker #(
     // sampled alone the history of the first iteration.
     a_free_hold :
     assert property (@(posedge clk) disable iff (!rst_n)
-        free_valid[source] && !free_ready[source] |=> free_valid[source] && $stable(
+        rst_n && free_valid[source] && !free_ready[source] |=> free_valid[source] && $stable(
         free_runs[source*FREE_W+:FREE_W]
     ));
 
@@ -122,14 +127,14 @@ module sbm_free_cells_checker #(
     // a source held back for a long time means unfair arbitration
     a_free_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
-        free_valid[source] && init_done |-> ##[0:64] free_ready[source]);
+        free_valid[source] && init_done |-> ##[0:64] free_ready[source] || !rst_n);
 
     // A run that ranks first is taken when it was already in its buffer two cycles before,
     // which is when the pops of its bank were held back. Every run ranks first within
     // nine cycles, so a buffer holding a run has one taken within the free port bound.
     a_first_taken :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !buffer_empty[source] && free_pointer_reg == source && $past(rst_n, 2) &&
+        !buffer_empty[source] && free_pointer_reg == source && $past(rst_n) && $past(rst_n, 2) &&
         (($past(buffer_full[source], 2) &&
         !($past(merge_take[source], 2) && $past(merge_take[source]))) ||
         (!$past(buffer_empty[source], 2) && !$past(merge_take[source], 2) &&
@@ -137,7 +142,7 @@ module sbm_free_cells_checker #(
 
     a_merge_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !buffer_empty[source] |-> ##[0:FREE_PORT_BOUND] merge_take[source]);
+        !buffer_empty[source] |-> ##[0:FREE_PORT_BOUND] merge_take[source] || !rst_n);
 
     a_merge_buffered :
     assert property (@(posedge clk) disable iff (!rst_n) merge_take[source] |-> !buffer_empty[source]);

@@ -40,6 +40,9 @@ module sbm_link_mem_checker #(
 
   default clocking cb @(posedge clk);
   endclocking
+  // After a reset of one cycle rst_n is high again at the next edge, so disable iff alone lets
+  // an attempt at the reset edge check the state that the reset left. Properties that look
+  // across an edge also take rst_n as sampled, and waits end at a reset edge.
   default disable iff (!rst_n);
 
   wire [LANES-1:0] walk_issue = po_walk_valid & lm_walk_ready;
@@ -53,11 +56,12 @@ module sbm_link_mem_checker #(
 
     // requests hold until taken
     a_walk_held :
-    assert property (po_walk_valid[lane] && !lm_walk_ready[lane] |=> po_walk_valid[lane] && $stable(
+    assert property (rst_n && po_walk_valid[lane] && !lm_walk_ready[lane] |=> po_walk_valid[lane] &&
+        $stable(
         po_walk_queue[lane*6+:6]
     ));
     a_run_held :
-    assert property (lm_evict_run_valid[lane] && !po_evict_run_ready[lane] |=>
+    assert property (rst_n && lm_evict_run_valid[lane] && !po_evict_run_ready[lane] |=>
         lm_evict_run_valid[lane] && $stable(lm_evict_run[lane*FREE_W+:FREE_W]));
 
     // a successor read is followed by its unlink
@@ -146,19 +150,20 @@ module sbm_link_mem_checker #(
     a_succ_turns :
     assert property (succ_pending[lane] |-> succ_turns[lane] < SUCC_TURNS);
     a_succ_unlink_bound :
-    assert property (walk_succ_read[lane] |-> ##[0:UNLINK_BOUND] lm_walk_done[lane]);
+    assert property (walk_succ_read[lane] |-> ##[0:UNLINK_BOUND] lm_walk_done[lane] || !rst_n);
     a_register_unlink_bound :
-    assert property (walk_unlink_request[lane] |-> ##[0:UNLINK_BOUND] lm_walk_done[lane]);
+    assert property (walk_unlink_request[lane] |-> ##[0:UNLINK_BOUND] lm_walk_done[lane] || !rst_n);
   end
 
   for (genvar port = 0; port < 8; port++) begin : g_port
     a_read_held :
-    assert property (dq_read_valid[port] && !lm_read_ready[port] |=> dq_read_valid[port] && $stable(
+    assert property (rst_n && dq_read_valid[port] && !lm_read_ready[port] |=> dq_read_valid[port] &&
+        $stable(
         dq_read_addr[port*CELL_W+:CELL_W]
     ));
     // a bank serves its sixteen clients in rotating order
     a_read_granted :
-    assert property (dq_read_valid[port] |-> ##[0:15] lm_read_ready[port]);
+    assert property (dq_read_valid[port] |-> ##[0:15] lm_read_ready[port] || !rst_n);
   end
 
   // a packet is spliced within the splice bound of its last beat, tickets in order
@@ -286,9 +291,9 @@ module sbm_link_queues_checker #(
     a_wait_one_cycle :
     assert property (detach_wait_reg[queue] |-> detach_apply[queue]);
     a_request_held :
-    assert property (detach_request[queue] && !detach_grant[queue] |=> detach_request[queue]);
+    assert property (rst_n && detach_request[queue] && !detach_grant[queue] |=> detach_request[queue]);
     a_detach_bound :
-    assert property ($rose(pending_reg[queue]) |-> ##[0:DETACH_BOUND] detach_apply[queue]);
+    assert property ($rose(pending_reg[queue]) |-> ##[0:DETACH_BOUND] detach_apply[queue] || !rst_n);
   end
 
   for (genvar port = 0; port < 8; port++) begin : g_grant
@@ -431,13 +436,13 @@ module sbm_link_walk_checker #(
   a_claim_covered :
   assert property (packet_valid && more_after |-> !cur_is_head);
   a_run_held :
-  assert property (run_valid && !run_ready |=> run_valid && $stable(run));
+  assert property (rst_n && run_valid && !run_ready |=> run_valid && $stable(run));
   a_unlink_no_start :
   assert property (unlink |-> !detach_busy);
   // the successor read and the unlink in consecutive cycles, a register
   // successor only when granted
   a_succ_read_unlinks :
-  assert property (record_grant && succ_read |=> succ_loaded && unlink);
+  assert property (rst_n && record_grant && succ_read |=> succ_loaded && unlink);
   a_unlink_granted :
   assert property (unlink |-> succ_loaded || unlink_grant);
 
@@ -446,7 +451,7 @@ module sbm_link_walk_checker #(
   assert property (wait_start |-> present && !detach_busy);
   // an interior run goes out with the entry granted in the cycle before
   a_interior_entry :
-  assert property (ahead_out |-> $past(link_request && link_grant));
+  assert property ($past(rst_n) && ahead_out |-> $past(link_request && link_grant));
   // the event cycle carries no run, as the lane counts runs per packet
   a_event_alone :
   assert property (packet_valid |-> !run_valid);

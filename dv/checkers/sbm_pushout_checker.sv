@@ -72,6 +72,9 @@ module sbm_pushout_checker #(
 
   default clocking cb @(posedge clk);
   endclocking
+  // After a reset of one cycle rst_n is high again at the next edge, so disable iff alone lets
+  // a property that looks across an edge compare the state that the reset left with the one
+  // before. Such properties also take rst_n as sampled.
   default disable iff (!rst_n);
 
   // claim record fifo
@@ -245,7 +248,8 @@ module sbm_pushout_checker #(
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
     // walk commands
     a_walk_held :
-    assert property (po_walk_valid[lane] && !lm_walk_ready[lane] |=> po_walk_valid[lane] && $stable(
+    assert property (rst_n && po_walk_valid[lane] && !lm_walk_ready[lane] |=> po_walk_valid[lane] &&
+        $stable(
         {
           po_walk_queue[lane*QW+:QW],
           po_walk_named[lane*NAMED_W+:NAMED_W],
@@ -261,7 +265,7 @@ module sbm_pushout_checker #(
     assert property (po_walk_valid[lane] |->
         po_walk_named[lane*NAMED_W+:NAMED_W] <= `SBM_WINDOW_PACKETS);
     a_walk_lane_queue :
-    assert property (po_walk_valid[lane] |=> walk_queue_reg[lane*QW+:QW] == $past(
+    assert property (rst_n && po_walk_valid[lane] |=> walk_queue_reg[lane*QW+:QW] == $past(
         po_walk_queue[lane*QW+:QW]
     ));
     a_one_walk :
@@ -294,7 +298,7 @@ module sbm_pushout_checker #(
 
     // events and reports of the lane's own packet ends
     a_event_packet :
-    assert property (m_evict_valid[lane] |-> m_evict_queue[lane*QW+:QW] == $past(
+    assert property ($past(rst_n) && m_evict_valid[lane] |-> m_evict_queue[lane*QW+:QW] == $past(
         walk_queue_reg[lane*QW+:QW]
     ) && m_evict_cell[lane*CW+:CW] == $past(
         lm_evict_packet_cell[lane*CW+:CW]
@@ -323,7 +327,7 @@ module sbm_pushout_checker #(
         packet_runs_reg[lane*RUN_COUNT_W+:RUN_COUNT_W] +
         released_reg[lane*RUN_COUNT_W+:RUN_COUNT_W]);
     a_release_at_event :
-    assert property (released_reg[lane*RUN_COUNT_W+:RUN_COUNT_W] > $past(
+    assert property ($past(rst_n) && released_reg[lane*RUN_COUNT_W+:RUN_COUNT_W] > $past(
         released_reg[lane*RUN_COUNT_W+:RUN_COUNT_W]
     ) |-> $past(
         lm_evict_packet_valid[lane]
@@ -332,13 +336,14 @@ module sbm_pushout_checker #(
 
   // one event per lane and cycle, a cycle after the lane's packet end
   a_event_follows_packet :
-  assert property (m_evict_valid == $past(lm_evict_packet_valid));
+  assert property ($past(rst_n) |-> m_evict_valid == $past(lm_evict_packet_valid));
   a_report_matches_event :
   assert property (po_report_valid == m_evict_valid && po_report_queue == m_evict_queue);
 
   // frees of released runs
   a_free_held :
-  assert property (po_free_valid && !fc_po_free_ready |=> po_free_valid && $stable(po_free_run));
+  assert property (rst_n && po_free_valid && !fc_po_free_ready |=> po_free_valid && $stable(
+      po_free_run));
   a_free_released :
   assert property (po_free_valid |-> released_reg[free_pick*RUN_COUNT_W+:RUN_COUNT_W] != 0);
 

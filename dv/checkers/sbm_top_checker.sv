@@ -42,15 +42,16 @@ module sbm_top_checker #(
   localparam int START_BEAT_MIN = 2 + START_BEAT;
   localparam int START_WINDOW = 2048;
 
-  // outputs in reset, from the cycle after the first reset edge
-  assert property (@(posedge clk) !rst_n ##1 !rst_n |-> s_desc_ready == 0 && s_deq_ready == 0)
-  else $error("ready output high in reset");
+  // readies in every cycle with rst_n low, valids from the cycle after the first reset edge
+  assert property (@(posedge clk) !rst_n |-> s_desc_ready == 0 && s_deq_ready == 0 && !s_apb_pready)
+  else $error("ready output high with rst_n low");
   assert property (@(posedge clk)
       !rst_n ##1 !rst_n |-> m_verdict_valid == 0 && m_wr_valid == 0 && m_deq_valid == 0 && m_evict_valid == 0)
   else $error("valid output high in reset");
 
-  assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready)
-  else $error("apb pready low");
+  // Properties that look across an edge need rst_n sampled high at the edges in between. After
+  // a reset of one cycle rst_n is high again at the next edge, so disable iff alone would check
+  // a transfer that the reset dropped.
 
   assert property (@(posedge clk) disable iff (!rst_n) s_desc_ready == 0 || s_desc_ready == 4'hF)
   else $error("descriptor ready differs between pipes");
@@ -60,14 +61,15 @@ module sbm_top_checker #(
     for (pipe = 0; pipe < 4; pipe++) begin : g_pipe
       // descriptor stream held until taken
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_desc_valid[pipe] && !s_desc_ready[pipe] |=>
+          rst_n && s_desc_valid[pipe] && !s_desc_ready[pipe] |=>
           s_desc_valid[pipe] && $stable(s_desc_port[pipe*3+:3]) &&
           $stable(s_desc_class[pipe*3+:3]) && $stable(s_desc_length[pipe*14+:14]))
       else $error("pipe %0d descriptor dropped or changed before its handshake", pipe);
 
       // verdict in exactly VERDICT_LATENCY cycles
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_desc_valid[pipe] && s_desc_ready[pipe] |-> ##VERDICT_LATENCY m_verdict_valid[pipe])
+          rst_n && s_desc_valid[pipe] && s_desc_ready[pipe] ##1 rst_n [* VERDICT_LATENCY - 1] |=>
+          m_verdict_valid[pipe])
       else $error("pipe %0d verdict missing %0d cycles after its descriptor", pipe, VERDICT_LATENCY);
       assert property (@(posedge clk) disable iff (!rst_n)
           m_verdict_valid[pipe] |-> $past(s_desc_valid[pipe] && s_desc_ready[pipe], VERDICT_LATENCY))
@@ -98,7 +100,7 @@ module sbm_top_checker #(
           m_wr_cell0[pipe*CELL_W+:CELL_W] != m_wr_cell1[pipe*CELL_W+:CELL_W])
       else $error("pipe %0d write beat repeats an address", pipe);
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_wr_valid[pipe] && !m_wr_ready[pipe] |=>
+          rst_n && m_wr_valid[pipe] && !m_wr_ready[pipe] |=>
           m_wr_valid[pipe] && $stable(m_wr_count[pipe*2+:2]) &&
           $stable(m_wr_cell0[pipe*CELL_W+:CELL_W]) && $stable(m_wr_last[pipe]) &&
           (m_wr_count[pipe*2+:2] != 2 || $stable(m_wr_cell1[pipe*CELL_W+:CELL_W])))
@@ -139,7 +141,7 @@ module sbm_top_checker #(
 
       // dequeue request held until taken
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_deq_valid[port] && !s_deq_ready[port] |=>
+          rst_n && s_deq_valid[port] && !s_deq_ready[port] |=>
           s_deq_valid[port] && $stable(s_deq_class[port*3+:3]))
       else $error("port %0d dequeue request dropped or changed before its handshake", port);
 
@@ -149,14 +151,14 @@ module sbm_top_checker #(
       else $error("port %0d response earlier than %0d cycles after its request", port,
                   START_BEAT_MIN);
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_deq_valid[port] && s_deq_ready[port] |->
-          ##[START_BEAT_MIN:START_WINDOW+START_BEAT] m_deq_valid[port])
+          rst_n && s_deq_valid[port] && s_deq_ready[port] ##1 rst_n [* START_BEAT_MIN - 1] |->
+          ##[1:START_WINDOW+START_BEAT-START_BEAT_MIN+1] m_deq_valid[port] || !rst_n)
       else $error("port %0d response later than %0d cycles after its request", port,
                   START_WINDOW + START_BEAT);
 
       // dequeue beat held until taken
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_deq_valid[port] && !m_deq_ready[port] |=>
+          rst_n && m_deq_valid[port] && !m_deq_ready[port] |=>
           m_deq_valid[port] && $stable(m_deq_cell[port*CELL_W+:CELL_W]) &&
           $stable(m_deq_first[port]) && $stable(m_deq_last[port]) &&
           $stable(m_deq_length[port*14+:14]) && $stable(m_deq_empty[port]))

@@ -454,6 +454,81 @@ module tb_csr;
     check_value("first-cycle write reaches csr_resv", csr_resv[3*RESV_W+:RESV_W], 5);
   endtask
 
+  // A master that is not reset with the block holds its transfer through a reset of length
+  // cycles starting in cycle low, counted from the call, and set up in cycle setup_at. Every
+  // such transfer, and one set up in the first cycle with rst_n high, completes in the second
+  // cycle with rst_n high.
+  task automatic held_transfer(input bit write, input logic [11:0] addr, input logic [31:0] data,
+                               input int low, input int length, input int setup_at,
+                               output logic [31:0] rdata, output logic error);
+    int high = low + length;
+    int done_at = -1;
+    int ready_in_reset = 0;
+    for (int cycle = 0; done_at < 0 && cycle < high + 8; cycle++) begin
+      rst_n = !(cycle >= low && cycle < high);
+      if (cycle == setup_at) begin
+        psel    = 1'b1;
+        penable = 1'b0;
+        pwrite  = write;
+        paddr   = addr;
+        pwdata  = write ? data : $urandom;
+        pstrb   = write ? 4'hF : 4'd0;
+        pprot   = $urandom;
+      end else if (cycle == setup_at + 1) begin
+        penable = 1'b1;
+      end
+      #1;
+      if (!rst_n && pready !== 1'b0) ready_in_reset++;
+      if (cycle > setup_at && penable && pready === 1'b1) begin
+        done_at = cycle;
+        rdata   = prdata;
+        error   = pslverr;
+      end
+      @(negedge clk);
+    end
+    psel    = 1'b0;
+    penable = 1'b0;
+    check(ready_in_reset == 0, $sformatf("pready high in %0d cycles with rst_n low", ready_in_reset));
+    check(done_at == high + 1, $sformatf(
+          "transfer set up in cycle %0d, rst_n low in %0d to %0d, completed in %0d, expected %0d",
+          setup_at, low, high - 1, done_at, high + 1));
+  endtask
+
+  task automatic test_held_through_reset();
+    logic [31:0] data;
+    logic error;
+    for (int length = 1; length <= 4; length++) begin
+      // the setup phase from the cycle before the reset to the first cycle after it
+      for (int setup_at = 3; setup_at <= 4 + length; setup_at++) begin
+        logic [31:0] value;
+        value = $urandom_range(NUM_CELLS / CLASSES, 1);
+        apply_reset();
+        held_transfer(1'b1, offset("RESV", setup_at % CLASSES), value, 4, length, setup_at, data,
+                      error);
+        model_reset();
+        check(error === model_write(offset("RESV", setup_at % CLASSES), value, 4'hF), $sformatf(
+              "held write of RESV[%0d] pslverr %0b", setup_at % CLASSES, error));
+        read_check(offset("RESV", setup_at % CLASSES), "held write read back");
+        check_value("held write reaches csr_resv",
+                    csr_resv[(setup_at%CLASSES)*RESV_W+:RESV_W], value[RESV_W-1:0]);
+
+        apply_reset();
+        held_transfer(1'b0, header("SBM_REG_ID"), '0, 4, length, setup_at, data, error);
+        model_reset();
+        check(!error, "held read of ID without pslverr");
+        check_value("held read of ID", data, header("SBM_ID_VALUE"));
+
+        // an unmapped read held through the reset reports its error after it
+        apply_reset();
+        held_transfer(1'b0, 12'hFFC, '0, 4, length, setup_at, data, error);
+        model_reset();
+        check(error === 1'b1, "held unmapped read with pslverr");
+        err_model |= header("SBM_ERR_APB_MASK");
+        read_check(header("SBM_REG_ERR_STATUS"), "error of a held transfer");
+      end
+    end
+  endtask
+
   task automatic test_reset_values();
     apply_reset();
     randomize_occupancy();
@@ -728,6 +803,7 @@ module tb_csr;
     test_header();
     @(negedge clk);
     test_first_cycle();
+    test_held_through_reset();
     test_reset_values();
     test_access_types();
     test_strobes();
