@@ -99,7 +99,7 @@ Signal                           Dir   Width    Meaning
 ``s_apb_pwdata``                 in    32       APB4 write data.
 ``s_apb_pstrb``                  in    4        APB4 write strobes.
 ``s_apb_pprot``                  in    3        APB4 protection (ignored).
-``s_apb_pready``                 out   1        APB4 ready (always high).
+``s_apb_pready``                 out   1        APB4 ready.
 ``s_apb_prdata``                 out   32       APB4 read data.
 ``s_apb_pslverr``                out   1        APB4 error.
 ``irq``                          out   1        Level interrupt.
@@ -142,7 +142,7 @@ Verdicts
 ~~~~~~~~
 
 Every descriptor handshake produces exactly one verdict on the same pipe, in
-descriptor order. The verdict of a descriptor accepted in cycle ``t`` appears
+descriptor order, unless a reset drops it (see Reset and initialization). The verdict of a descriptor accepted in cycle ``t`` appears
 in cycle ``t + 4`` (``VERDICT_LATENCY`` = 4), for every arrival. The verdict
 stream has no backpressure.
 
@@ -214,8 +214,8 @@ Dequeue free    ``h``, a non-empty ``m_deq`` handshake    ``F`` rises by one in
                                                           ``S(h + READ_LATENCY + 1)``
 Beyond report   ``e``, the ``m_evict`` event of a packet  Its cover and surplus in ``S(e+1)``
                 evicted for a beyond-window claim
-Register write  ``w``, the APB access phase of a          Decisions from cycle ``w + 2`` on
-                ``RESV`` or ``ALPHA`` write
+Register write  ``w``, the last cycle of the APB access   Decisions from cycle ``w + 2`` on
+                phase of a ``RESV`` or ``ALPHA`` write
 Dequeue start   ``g``, two cycles before the first beat   Applied in cycle ``g``, before the
                                                           arrivals of that cycle
 =============== ========================================= =========================================
@@ -486,12 +486,24 @@ may still be answered empty.
 Control port
 ------------
 
-The APB4 port runs on ``clk`` with no wait states. Accesses are 32 bits wide.
-Writes honour ``s_apb_pstrb`` per byte. ``s_apb_pslverr`` is raised, and a
-write has no effect, for an unmapped address, a write to a read-only
-register, a reservation write that would reserve more cells than the buffer
-holds (``8 * sum of resv(c) > NUM_CELLS``), or an alpha exponent outside -4
-to 4. The APB port accepts accesses from the first cycle after reset.
+The APB4 port runs on ``clk``. Accesses are 32 bits wide. Writes honour
+``s_apb_pstrb`` per byte. ``s_apb_pslverr`` is raised, and a write has no
+effect, for an unmapped address, a write to a read-only register, a
+reservation write that would reserve more cells than the buffer holds
+(``8 * sum of resv(c) > NUM_CELLS``), or an alpha exponent outside -4 to 4.
+
+The block samples a transfer in a cycle in which ``s_apb_psel`` and ``rst_n``
+are high and ``s_apb_pready`` is low, and completes it in the next cycle.
+Exactly, ``s_apb_pready`` is high in cycle ``t`` when ``rst_n`` is high in
+cycles ``t - 1`` and ``t``, ``s_apb_psel`` is high in cycle ``t - 1`` and
+``s_apb_pready`` is low in cycle ``t - 1``, and low otherwise. A transfer whose
+setup phase has ``rst_n`` high therefore completes in its first access cycle,
+with no wait state, also when it is set up in the first cycle after reset.
+Read data,
+``s_apb_pslverr`` and the effect of a write belong to the cycle in which
+``s_apb_pready`` is high, and a cycle given below for an access phase is that
+cycle. Transfers that meet a reset are described under Reset and
+initialization.
 
 Registers
 ~~~~~~~~~
@@ -524,11 +536,11 @@ bit in one cycle leave the bit set. The range and capacity checks of a write
 apply to the value after the byte strobes are merged. Bits outside a
 register's fields read as zero and are ignored on writes. An address that is
 not a multiple of four is unmapped. Occupancy and counter registers may lag
-the state by up to 8 cycles. A read of ``PUSHOUTS[q]`` whose access phase is
+the state by up to 8 cycles. A read of ``PUSHOUTS[q]`` whose access phase ends
 in cycle ``w`` counts every eviction event of ``q`` up to cycle ``w - 8`` and
 none from cycle ``w`` on. A malformed descriptor sets ``ERR_STATUS[0]`` and
 adds one to ``MALFORMED`` in one cycle from its verdict ``v`` to ``v + 8``.
-A read of ``MALFORMED`` whose access phase is in cycle ``v + 8`` or later
+A read of ``MALFORMED`` whose access phase ends in cycle ``v + 8`` or later
 counts it, and a read of ``ERR_STATUS`` from then on shows bit 0 unless a
 clear of the bit came after cycle ``v``.
 
@@ -536,17 +548,40 @@ Reset and initialization
 ------------------------
 
 Reset may be asserted at any time, including with the buffer full and
-evictions in progress. From the first rising edge at which ``rst_n`` is
-sampled low, and for as long as it stays low, every ready output and every
-valid output is low. Reset returns the block to its initial state: all
-queues empty, ``F = NUM_CELLS``, all counters and registers at their reset
-values, no packet in flight. Packets in flight or queued at reset are lost
-without events, and the testbench forgets them.
+evictions in progress. One rising edge at which ``rst_n`` is sampled low is a
+full reset, so a reset of one cycle has the same effect as a longer one. Reset
+returns the block to its initial state: all queues empty, ``F = NUM_CELLS``,
+all counters and registers at their reset values, no packet in flight. Below,
+``e`` is the first cycle with ``rst_n`` low and ``r`` the first cycle after it
+with ``rst_n`` high.
+
+Every ready output (``s_desc_ready``, ``s_deq_ready`` and ``s_apb_pready``) is
+low in every cycle in which ``rst_n`` is low, so no handshake completes at an
+edge that samples ``rst_n`` low. Every valid output is low in cycles
+``e + 1`` to ``r - 1``. In cycle ``e`` the valid outputs still show the
+block's state from before the reset.
+
+The reset drops every transfer that the block has taken and not finished.
+The sources need not be reset with the block.
+
+* A descriptor accepted in cycle ``t`` with ``t + 4 > e`` gets no verdict.
+* Packets in flight or queued are lost without eviction events, and the
+  testbench forgets them. ``m_wr`` carries no more of their addresses.
+* A dequeue request that the block has taken gets no response, or no more
+  beats of a response in progress.
+* A descriptor or dequeue request that its source still presents is not
+  taken during the reset and the sweep, and can be taken from the cycle in
+  which the readies rise.
+* An APB transfer that its master holds through the reset, or whose setup
+  phase is in cycle ``r - 1``, completes in cycle ``r + 1``.
+  ``s_apb_pready`` is low in cycle ``r`` (one wait state), and the transfer
+  acts like any other, so a write takes effect.
 
 After reset the block runs an initialization sweep that returns every cell to
-the free list. It takes about ``NUM_CELLS / 64`` cycles. ``s_desc_ready`` and
-``s_deq_ready`` stay low until it ends and rise in the same cycle, and
-``STATUS[0]`` reports its end. The APB port works during the sweep, and
+the free list. ``s_desc_ready`` and ``s_deq_ready`` stay low until cycle
+``r + NUM_CELLS / 64 + 1`` and rise together in that cycle (``r + 17`` at
+1,024 cells, ``r + 1,025`` at 65,536). ``STATUS[0]`` is 1 in every read that
+completes in that cycle or later. The APB port works during the sweep, and
 ``FREE_CELLS`` reads ``NUM_CELLS`` from reset on.
 
 Invariants
