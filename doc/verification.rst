@@ -666,8 +666,8 @@ deliberate test bugs. They are
 applied to copies of the RTL by ``make mutants`` and run against the named
 test, which must fail. ``dv/mutants/README.rst`` gives the rules. A survivor
 counts only when its proof in ``dv/mutants/equivalence/`` shows it
-equivalent, and ``dv/mutants/waived.tsv`` holds the one waived row with its
-reason.
+equivalent, and ``dv/mutants/waived.tsv`` holds the two waived rows with
+their reasons.
 
 Runs on the present RTL
 -----------------------
