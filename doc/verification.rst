@@ -494,7 +494,10 @@ Checkers
 The checkers in ``dv/checkers/`` are bound to the units and listed in
 ``checkers.f``, so every top-level and unit run that builds a unit also
 checks it. They hold the concurrent assertions of the handshakes, FIFOs and
-invariants.
+invariants. A property that looks across an edge starts only at an edge that
+samples ``rst_n`` high and needs ``rst_n`` high at every edge it spans, and a
+bounded wait ends at a reset edge, because ``disable iff`` alone no longer
+holds one edge after a reset of one cycle.
 
 ================================== =============================================================
 Checker                            Main properties
@@ -529,7 +532,8 @@ Checker                            Main properties
 ``sbm_dequeue_checker``            Start two or more cycles after the request, first beat
                                    exactly two cycles after the answer, beats held, empty beat
                                    shape, frees after ``READ_LATENCY``.
-``sbm_csr_checker``                APB protocol and register rules.
+``sbm_csr_checker``                APB protocol, the cycle of ``s_apb_pready``, register
+                                   rules.
 ``sbm_top_checker``                Port rules: outputs in reset, verdict latency and fields,
                                    write beats, eviction lanes, dequeue requests and beats.
 ================================== =============================================================
@@ -751,25 +755,14 @@ Run                            Result      Note
 ``dispatch_reset``             Passes      Seeds 1 and 2. Each reset came with claims of 9
                                            to 11 verdict cycles unevicted, up to 7 of them
                                            on one queue.
-``reset_apb_in_reset``         Fails       Both builds. ``s_apb_pready`` is high in every
-                                           cycle with ``rst_n`` low, so each of the 8 writes
-                                           completes in reset and ``IRQ_ENABLE`` then reads
-                                           0. ``s_desc_ready`` and ``s_deq_ready`` are high
-                                           in the first cycle of each reset.
-``reset_apb_setup``            Fails       Both builds. Each of the 4 writes completes in
-                                           the first cycle with ``rst_n`` high, a cycle
-                                           early, and has no effect.
-``reset_edge_handshakes``      Fails       Both builds. The three readies are high in the
-                                           cycle that ends at the first reset edge, and the
-                                           write at that edge is lost. The held descriptor
-                                           and request are taken once after the sweep.
-``reset_one_cycle``            Fails       Seeds 1 to 3, with 0 to 25 cells free and 2 to
-                                           22 claimed packets unevicted at the resets. The
-                                           scoreboard and the model pass. The readies are
-                                           high in the reset cycle, and assertions of the
-                                           address tree, admission, dequeue, free-cell,
-                                           push-out and port checkers fire at the edge after
-                                           it on transfers that the reset drops.
+``reset_apb_in_reset``         Passes      Both builds. Each of the 8 writes completes in the
+                                           second cycle with ``rst_n`` high and takes effect.
+``reset_apb_setup``            Passes      Both builds, 4 writes.
+``reset_edge_handshakes``      Passes      Both builds, 4 resets. The held descriptor and
+                                           request are taken once, in the cycle the readies
+                                           rise.
+``reset_one_cycle``            Passes      Seeds 1 to 3, with 0 to 25 cells free and 2 to
+                                           22 claimed packets unevicted at the resets.
 ============================== =========== ==================================================
 
 Known weaknesses

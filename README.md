@@ -157,7 +157,6 @@ machine's memory.
 | Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. No test reaches this. A change that counts the packets spliced after the claim instead failed the link memory's unit testbench with four lanes and was not kept. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
-| Transfers at reset edges | `s_apb_pready` is high in every cycle and `s_desc_ready` and `s_deq_ready` are high in the cycle that ends at the first reset edge, so a handshake there completes at the edge that resets the block, and an APB write held through a reset completes in reset, or a cycle early, and is lost. After a reset of one cycle, assertions of the bound checkers fire on transfers that the reset drops. The tests `reset_apb_in_reset`, `reset_apb_setup`, `reset_edge_handshakes` (each in both builds) and `reset_one_cycle` (three seeds) fail and are listed in `dv/tests/known_issues.tsv`. |
 | Loose eviction deadline | `EVICT_WINDOW` is 608,336 + 3,712 × (`NUM_CELLS` − 1) cycles (4,405,712 at 1,024 cells), derived in doc/design.rst, while the longest time seen from a verdict to its claim's last event is 315 cycles (`lanes_random`). Most of it is the beyond-only search from the tail. A walk's successor read and the push-out free port take turns with the unlinks and pops they meet, so both waits are bounded, and checker assertions hold them to their terms. The model checks the deadline at the ports and two checker assertions check it per claim record and lane, but at the stated value neither can fire within a test's length. |
 | Beyond-window walk from the tail | A claim with only beyond-window cells walks down from the queue's tail past packets committed after it, one packet record a cycle. |
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
