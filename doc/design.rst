@@ -886,3 +886,13 @@ Every register that holds control state is reset synchronously. RAM
 contents are not reset. The free-cell manager's sweep rewrites the masks and
 the chunk lists, and every run entry and packet record is written before it
 is read.
+
+``rst_n`` reaches the registers of every unit without a register stage, so
+one edge that samples it low resets the whole block, and synthesis times its
+paths like those of any other input. The descriptor and dequeue readies are
+registers in ``sbm_admit`` and ``sbm_dequeue_port`` and would still be high in
+the first cycle with ``rst_n`` low, so ``sbm_top`` gates them with ``rst_n``.
+``sbm_csr`` samples an APB transfer in the cycle before it completes it. For
+an ordinary transfer that is the setup phase. A transfer that its master held
+through a reset is sampled in the first cycle with ``rst_n`` high instead, and
+takes one wait state.
