@@ -46,6 +46,7 @@ module sbm_link_mem #(
     input  wire [`SBM_PIPES*`SBM_BEYOND_W-1:0] po_walk_beyond,
     input  wire [       `SBM_PIPES*CELL_W-1:0] po_walk_first,
     input  wire [           `SBM_PIPES*16-1:0] po_walk_seq,
+    input  wire [          `SBM_QUEUES*16-1:0] occ_commit_seq,
     output wire [              `SBM_PIPES-1:0] lm_walk_done,
 
     output wire [       `SBM_PIPES-1:0] lm_evict_run_valid,
@@ -375,6 +376,7 @@ module sbm_link_mem #(
           .tail_cell         (walk_tail_cell[lane*CELL_W+:CELL_W]),
           .tail_record       (walk_tail_record[lane*REC_W+:REC_W]),
           .splice_seq        (walk_splice_seq[lane*SEQ_W+:SEQ_W]),
+          .commit_seq        (occ_commit_seq[walk_queue[lane*QUEUE_W+:QUEUE_W]*SEQ_W+:SEQ_W]),
           .detach_busy       (walk_detach_busy[lane]),
           .snoop_valid       (snoop_valid),
           .snoop_queue       (snoop_queue),

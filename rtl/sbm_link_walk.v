@@ -26,6 +26,7 @@ module sbm_link_walk #(
     input  wire [      CELL_W-1:0] tail_cell,
     input  wire [       REC_W-1:0] tail_record,
     input  wire [  `SBM_SEQ_W-1:0] splice_seq,
+    input  wire [  `SBM_SEQ_W-1:0] commit_seq,
     input  wire                    detach_busy,
 
     input wire                    snoop_valid,
@@ -86,7 +87,6 @@ module sbm_link_walk #(
   localparam SECOND_LSB = LAST_LSB + CELL_W;
   localparam NEXT_LSB = SECOND_LSB + CELL_W;
   localparam PREV_LSB = NEXT_LSB + CELL_W;
-  localparam SEQ_LSB = PREV_LSB + CELL_W;
 
   localparam STATE_W = 4;
   localparam [STATE_W-1:0] STATE_IDLE = 4'd0;
@@ -130,6 +130,8 @@ module sbm_link_walk #(
   reg [BEYOND_W-1:0] beyond_reg;
   reg [BEYOND_W-1:0] beyond_next;
   reg [SEQ_W-1:0] seq_reg;
+  reg [SEQ_W-1:0] newer_reg;
+  reg [SEQ_W-1:0] newer_next;
   reg [CELL_W-1:0] load_addr_reg;
   reg [CELL_W-1:0] load_addr_next;
   reg [CELL_W-1:0] cur_cell_reg;
@@ -189,16 +191,25 @@ module sbm_link_walk #(
 
   wire load_done_ram = (state_reg == STATE_LOAD_WAIT);
   wire [REC_W-1:0] loaded = load_done_ram ? record_data : load_register;
-  wire [SEQ_W-1:0] seq_gap = seq_reg - loaded[SEQ_LSB+:SEQ_W];
-  wire loaded_older = (seq_gap != {SEQ_W{1'b0}}) && !seq_gap[SEQ_W-1];
-  wire [SEQ_W-1:0] spliced_gap = splice_seq - seq_reg;
+
+  // Commit numbers wrap, so a record's number is never compared with the
+  // claim's. Every packet committed since the claim is live and few commits
+  // wait for their splice, so both differences are exact in 16 bits, and
+  // their difference counts the packets spliced above the claim.
+  wire [SEQ_W-1:0] claim_age = commit_seq - seq_reg;
+  wire [SEQ_W-1:0] splice_lag = commit_seq - splice_seq;
+  wire [SEQ_W:0] newer_gap = {1'b0, claim_age} - {1'b0, splice_lag};
+  wire [SEQ_W-1:0] newer_count = newer_gap[SEQ_W-1:0];
 
   // every packet older than the claim is spliced and no start is in flight
-  wire settled = !detach_busy && present && !spliced_gap[SEQ_W-1];
+  wire settled = !detach_busy && present && !newer_gap[SEQ_W];
+
+  // a search passes the newer packets from the tail down, one record each
+  wire passed = waiting ? (newer_count == {SEQ_W{1'b0}}) : (newer_reg == {SEQ_W{1'b0}});
 
   // A record in the registers starts the walk in the settled cycle. A search
-  // whose tail is newer than the claim goes on from the load state.
-  wire wait_start = waiting && settled && !load_ram && (!search_reg || loaded_older);
+  // with packets above the claim goes on from the load state.
+  wire wait_start = waiting && settled && !load_ram && (!search_reg || passed);
   wire load_done_now = ((state_reg == STATE_LOAD) && !load_ram) || wait_start;
   wire load_done = load_done_now || load_done_ram;
 
@@ -243,8 +254,7 @@ module sbm_link_walk #(
   wire resolve_more = (state_reg == STATE_PACKET) ? more_after : more_reg;
 
   // first run of a packet, from its record
-  wire start_packet = (load_done && !(search_reg && !loaded_older)) ||
-      (resolve_now && resolve_more);
+  wire start_packet = (load_done && !(search_reg && !passed)) || (resolve_now && resolve_more);
   wire [CELL_W-1:0] start_cell = load_done ? load_addr : below_cell;
   wire [REC_W-1:0] start_record = load_done ? loaded : below_record;
   wire start_single = (start_cell == start_record[LAST_LSB+:CELL_W]);
@@ -257,6 +267,7 @@ module sbm_link_walk #(
   always @* begin
     state_next        = state_reg;
     search_next       = search_reg;
+    newer_next        = newer_reg;
     named_next        = named_reg;
     beyond_next       = beyond_reg;
     load_addr_next    = load_addr_reg;
@@ -292,6 +303,7 @@ module sbm_link_walk #(
       STATE_WAIT: begin
         if (settled) begin
           load_addr_next = load_addr;
+          newer_next = newer_count;
           state_next = STATE_LOAD;
         end
       end
@@ -358,8 +370,9 @@ module sbm_link_walk #(
     end
 
     // packets above the claim are passed over
-    if (load_done && search_reg && !loaded_older) begin
+    if (load_done && search_reg && !passed) begin
       load_addr_next = loaded[PREV_LSB+:CELL_W];
+      newer_next     = newer_reg - 1'b1;
       state_next     = STATE_LOAD;
     end
 
@@ -408,6 +421,7 @@ module sbm_link_walk #(
     if (!rst_n) begin
       state_reg       <= STATE_IDLE;
       search_reg      <= 1'b0;
+      newer_reg       <= {SEQ_W{1'b0}};
       queue_reg       <= {QUEUE_W{1'b0}};
       named_reg       <= {NAMED_W{1'b0}};
       beyond_reg      <= {BEYOND_W{1'b0}};
@@ -418,6 +432,7 @@ module sbm_link_walk #(
     end else begin
       state_reg       <= state_next;
       search_reg      <= search_next;
+      newer_reg       <= newer_next;
       named_reg       <= named_next;
       beyond_reg      <= beyond_next;
       more_reg        <= more_next;

@@ -378,6 +378,7 @@ module sbm_top #(
       .po_walk_beyond       (po_walk_beyond),
       .po_walk_first        (po_walk_first),
       .po_walk_seq          (po_walk_seq),
+      .occ_commit_seq       (occ_commit_seq),
       .lm_walk_done         (lm_walk_done),
       .lm_evict_run_valid   (lm_evict_run_valid),
       .po_evict_run_ready   (po_evict_run_ready),

@@ -396,13 +396,20 @@ module sbm_link_walk_checker #(
     input logic              clk,
     input logic              rst_n,
     input logic              packet_valid,
+    input logic              busy,
     input logic              search_reg,
+    input logic              waiting,
+    input logic              settled,
     input logic              load_done,
-    input logic              loaded_older,
+    input logic              passed,
+    input logic [      15:0] newer_count,
+    input logic [      15:0] splice_lag,
     input logic              more_after,
     input logic              cur_is_head,
+    input logic [CELL_W-1:0] load_addr,
     input logic [CELL_W-1:0] load_addr_reg,
     input logic [CELL_W-1:0] head_cell,
+    input logic [CELL_W-1:0] tail_cell,
     input logic              run_valid,
     input logic              run_ready,
     input logic [CELL_W+1:0] run,
@@ -423,11 +430,23 @@ module sbm_link_walk_checker #(
   endclocking
   default disable iff (!rst_n);
 
-  // a claim's packets are all older than its sequence number and present
-  a_named_older :
-  assert property (load_done && !search_reg |-> loaded_older);
+  // packets with a commit ticket, at most ten a pipe
+  localparam int SPLICE_LAG = 4 * 10;
+
+  // The newer count is exact only while the commits not yet spliced are
+  // few, that is, while no splice runs ahead of the occupancy count.
+  a_splice_lag :
+  assert property (busy |-> splice_lag <= SPLICE_LAG);
+
+  // Only the newer packets lie above the claim's newest named packet, so it
+  // is the tail exactly when there are none.
+  a_named_place :
+  assert property (waiting && settled && !search_reg |->
+      (load_addr == tail_cell) == (newer_count == '0));
+
+  // a search never passes the head, so it ends inside its queue
   a_search_finds :
-  assert property (load_done && search_reg && !loaded_older |-> load_addr_reg != head_cell);
+  assert property (load_done && search_reg && !passed |-> load_addr_reg != head_cell);
   a_claim_covered :
   assert property (packet_valid && more_after |-> !cur_is_head);
   a_run_held :

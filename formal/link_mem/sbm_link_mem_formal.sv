@@ -98,9 +98,11 @@ module sbm_link_mem_formal #(
   logic [            2:0] pipe_size          [PIPES];
   logic                   pipe_queue         [PIPES];
 
-  // per queue
+  // per queue; occupancy counts a commit a cycle after the ghost count
   logic [GHOST_SEQ_W-1:0] commit_count       [    2];
+  logic [GHOST_SEQ_W-1:0] commit_seen_reg    [    2];
   logic [GHOST_SEQ_W-1:0] splice_count       [    2];
+  logic [GHOST_SEQ_W-1:0] claim_seq_last     [    2];
 
   // the claim, and per lane its walk and the packet under eviction
   logic                   command_wait_reg;
@@ -235,6 +237,14 @@ module sbm_link_mem_formal #(
   assign po_walk_valid = command_valid ? (4'd1 << walk_lane) : 4'd0;
   assign po_queue_busy = queue_busy;
 
+  logic [64*16-1:0] occ_commit_seq;
+
+  always @* begin
+    occ_commit_seq = '0;
+    occ_commit_seq[QUEUE_A*16+:16] = 16'(commit_seen_reg[0]);
+    occ_commit_seq[QUEUE_B*16+:16] = 16'(commit_seen_reg[1]);
+  end
+
   // record write queues of four, the least that holds one splice and one unlink
   sbm_link_mem #(
       .NUM_CELLS  (NUM_CELLS),
@@ -273,6 +283,7 @@ module sbm_link_mem_formal #(
       .po_walk_beyond       ({4{walk_beyond}}),
       .po_walk_first        ({4{command_first}}),
       .po_walk_seq          ({4{11'd0, walk_seq}}),
+      .occ_commit_seq       (occ_commit_seq),
       .lm_walk_done         (lm_walk_done),
       .lm_evict_run_valid   (lm_evict_run_valid),
       .po_evict_run_ready   (run_ready),
@@ -436,6 +447,8 @@ module sbm_link_mem_formal #(
     end
     if (command_valid) begin
       assume (walk_seq <= commit_count[walk_pick]);
+      // the commit count that S samples never falls
+      assume (walk_seq >= claim_seq_last[walk_pick]);
       assume (walk_mask != '0 || walk_beyond != '0);
       assume ((walk_mask & ~claimable) == '0);
       assume (mask_closed == '1);
@@ -516,7 +529,9 @@ module sbm_link_mem_formal #(
       pipe_sending <= '0;
       for (int side = 0; side < 2; side++) begin
         commit_count[side] <= '0;
+        commit_seen_reg[side] <= '0;
         splice_count[side] <= '0;
+        claim_seq_last[side] <= '0;
       end
       command_wait_reg <= 1'b0;
       walk_open_reg <= '0;
@@ -555,6 +570,9 @@ module sbm_link_mem_formal #(
       end
       commit_count[0] <= commits[0];
       commit_count[1] <= commits[1];
+      commit_seen_reg[0] <= commit_count[0];
+      commit_seen_reg[1] <= commit_count[1];
+      if (command_valid) claim_seq_last[walk_pick] <= walk_seq;
 
       if (splice) begin
         packet_state[splice_cell] <= PACKET_SPLICED;

@@ -92,17 +92,13 @@ module sbm_link_mem_sva #(
     return length[LEN_W-1:`SBM_CELL_SHIFT] + 7'(|length[`SBM_CELL_SHIFT-1:0]);
   endfunction
 
-  // a is older than b in the modulo order of commit sequence numbers
-  function automatic bit seq_before(input logic [SEQ_W-1:0] a, input logic [SEQ_W-1:0] b);
-    logic [SEQ_W-1:0] gap;
-    gap = b - a;
-    return gap != '0 && !gap[SEQ_W-1];
-  endfunction
+  // ghost commit numbers are wide enough never to wrap in a run
+  localparam int GHOST_SEQ_W = 32;
 
   // ghost packets, under their first cell
-  logic [       2:0] packet_state           [ CELLS];
-  logic [       5:0] packet_queue           [ CELLS];
-  logic [ SEQ_W-1:0] packet_seq             [ CELLS];
+  logic [            2:0] packet_state      [ CELLS];
+  logic [            5:0] packet_queue      [ CELLS];
+  logic [GHOST_SEQ_W-1:0] packet_seq        [ CELLS];
   logic [       6:0] packet_cells           [ CELLS];
 
   // cells: in use, owner, handed back by the current walk
@@ -114,9 +110,18 @@ module sbm_link_mem_sva #(
   logic [       3:0] pipe_sending;
   logic [CELL_W-1:0] pipe_first             [     4];
 
-  // per queue: commits and splices
-  logic [ SEQ_W-1:0] commit_count           [QUEUES];
-  logic [ SEQ_W-1:0] splice_count           [QUEUES];
+  // per queue: commits, splices and the number of the last walk
+  logic [GHOST_SEQ_W-1:0] commit_count      [QUEUES];
+  logic [GHOST_SEQ_W-1:0] splice_count      [QUEUES];
+  logic [GHOST_SEQ_W-1:0] claim_seq_last    [QUEUES];
+
+  // The claim's number is the commit count of its queue at the decision,
+  // which is never above the count here and, because every packet committed
+  // since is live, less than 2^16 below it.
+  function automatic logic [GHOST_SEQ_W-1:0] claim_seq(input logic [5:0] queue,
+                                                        input logic [SEQ_W-1:0] seq);
+    return commit_count[queue] - GHOST_SEQ_W'(SEQ_W'(commit_count[queue][SEQ_W-1:0] - seq));
+  endfunction
 
   // views for the properties, rebuilt after every change
   logic [CELL_W-1:0] expected_head          [QUEUES];
@@ -130,7 +135,7 @@ module sbm_link_mem_sva #(
   logic [       5:0] walk_queue             [ LANES];
   logic [       4:0] named_left             [ LANES];
   logic [       6:0] beyond_left            [ LANES];
-  logic [ SEQ_W-1:0] walk_seq               [ LANES];
+  logic [GHOST_SEQ_W-1:0] walk_seq          [ LANES];
   logic [ LANES-1:0] runs_open;
   logic [CELL_W-1:0] runs_owner             [ LANES];
   logic [       6:0] runs_cells             [ LANES];
@@ -201,7 +206,7 @@ module sbm_link_mem_sva #(
       run_owner[lane] = runs_open[lane] ? runs_owner[lane] : cell_owner[run_first[lane]];
       run_ok[lane] = (packet_state[run_owner[lane]] == PACKET_SPLICED) &&
           (packet_queue[run_owner[lane]] == walk_queue[lane]) &&
-          seq_before(packet_seq[run_owner[lane]], walk_seq[lane]);
+          (packet_seq[run_owner[lane]] < walk_seq[lane]);
       for (int step = 0; step < 4; step++) begin
         logic [CELL_W-1:0] slot;
         slot = run_first[lane] + CELL_W'(step);
@@ -254,6 +259,7 @@ module sbm_link_mem_sva #(
       for (int queue = 0; queue < QUEUES; queue++) begin
         commit_count[queue] <= '0;
         splice_count[queue] <= '0;
+        claim_seq_last[queue] <= '0;
         listed[queue].delete();
         committed[queue].delete();
       end
@@ -263,7 +269,7 @@ module sbm_link_mem_sva #(
       read_check <= '0;
       walk_expected_valid <= '0;
     end else begin
-      logic [ SEQ_W-1:0] commits [QUEUES];
+      logic [GHOST_SEQ_W-1:0] commits[QUEUES];
       logic [QUEUES-1:0] touched;
       commits = commit_count;
       touched = '0;
@@ -330,7 +336,10 @@ module sbm_link_mem_sva #(
           walk_queue[lane] <= po_walk_queue[lane*6+:6];
           named_left[lane] <= po_walk_named[lane*5+:5];
           beyond_left[lane] <= po_walk_beyond[lane*7+:7];
-          walk_seq[lane] <= po_walk_seq[lane*SEQ_W+:SEQ_W];
+          walk_seq[lane] <= claim_seq(po_walk_queue[lane*6+:6], po_walk_seq[lane*SEQ_W+:SEQ_W]);
+          claim_seq_last[po_walk_queue[lane*6+:6]] <= claim_seq(
+              po_walk_queue[lane*6+:6], po_walk_seq[lane*SEQ_W+:SEQ_W]
+          );
           walks++;
         end
 
@@ -384,15 +393,16 @@ module sbm_link_mem_sva #(
       // the next packet each open walk must evict
       for (int lane = 0; lane < LANES; lane++) begin
         logic [5:0] queue;
-        logic [SEQ_W-1:0] seq;
+        logic [GHOST_SEQ_W-1:0] seq;
         logic open;
         open  = (walk_open[lane] && !lm_walk_done[lane]) || walk_issue[lane];
         queue = walk_issue[lane] ? po_walk_queue[lane*6+:6] : walk_queue[lane];
-        seq   = walk_issue[lane] ? po_walk_seq[lane*SEQ_W+:SEQ_W] : walk_seq[lane];
+        seq   = walk_issue[lane] ? claim_seq(queue, po_walk_seq[lane*SEQ_W+:SEQ_W]) :
+            walk_seq[lane];
         walk_expected_valid[lane] <= 1'b0;
         if (open) begin
           for (int index = listed[queue].size() - 1; index >= 0; index--) begin
-            if (seq_before(packet_seq[listed[queue][index]], seq)) begin
+            if (packet_seq[listed[queue][index]] < seq) begin
               walk_expected_valid[lane] <= 1'b1;
               walk_expected_cell[lane]  <= CELL_W'(listed[queue][index]);
               break;
@@ -439,7 +449,7 @@ module sbm_link_mem_sva #(
             logic [REC_W-1:0] record;
             slot   = listed[queue][index];
             record = record_of(queue, slot);
-            if (record[SEQ_LSB+:SEQ_W] != packet_seq[slot]) links_bad[queue] = 1'b1;
+            if (record[SEQ_LSB+:SEQ_W] != packet_seq[slot][SEQ_W-1:0]) links_bad[queue] = 1'b1;
             if (length_cells(record[LENGTH_LSB+:LEN_W]) != packet_cells[slot])
               links_bad[queue] = 1'b1;
             if (index > 0 && record[PREV_LSB+:CELL_W] != CELL_W'(listed[queue][index-1]))
@@ -461,16 +471,16 @@ module sbm_link_mem_sva #(
         logic [5:0] queue;
         logic [4:0] named;
         logic [6:0] beyond;
-        logic [SEQ_W-1:0] seq;
+        logic [GHOST_SEQ_W-1:0] seq;
         queue  = po_walk_queue[lane*6+:6];
         named  = po_walk_named[lane*5+:5];
         beyond = po_walk_beyond[lane*7+:7];
-        seq    = po_walk_seq[lane*SEQ_W+:SEQ_W];
+        seq    = claim_seq(queue, po_walk_seq[lane*SEQ_W+:SEQ_W]);
         below.delete();
         for (int index = 0; index < committed[queue].size(); index++) begin
           int unsigned slot;
           slot = committed[queue][index];
-          if (seq_before(packet_seq[slot], seq) &&
+          if (packet_seq[slot] < seq &&
               !(granted[queue] && CELL_W'(slot) == lm_head_first_cell[queue*CELL_W+:CELL_W]))
             below.push_back(slot);
         end
@@ -479,6 +489,8 @@ module sbm_link_mem_sva #(
           cells_below += packet_cells[below[index]];
         end
         if (named == '0 && beyond == '0) command_legal[lane] = 1'b0;
+        // the commit count that S samples never falls
+        if (seq < claim_seq_last[queue]) command_legal[lane] = 1'b0;
         if (named > below.size()) command_legal[lane] = 1'b0;
         else if (named != '0 && po_walk_first[lane*CELL_W+:CELL_W] != CELL_W'(below[$]))
           command_legal[lane] = 1'b0;
@@ -555,9 +567,7 @@ module sbm_link_mem_sva #(
         packet_state[evict_cell[lane]] != PACKET_STARTED);
 
     a_evict_before_claim :
-    assert property (lm_evict_packet_valid[lane] |-> seq_before(
-        packet_seq[evict_cell[lane]], walk_seq[lane]
-    ));
+    assert property (lm_evict_packet_valid[lane] |-> packet_seq[evict_cell[lane]] < walk_seq[lane]);
 
     a_evict_newest :
     assert property (lm_evict_packet_valid[lane] |-> walk_expected_valid[lane] &&
@@ -613,7 +623,7 @@ module sbm_link_mem_sva #(
         tail_cell[queue] == expected_tail[queue])));
 
     a_queue_seq :
-    assert property (settled[queue] |-> splice_seq[queue] == splice_count[queue]);
+    assert property (settled[queue] |-> splice_seq[queue] == splice_count[queue][SEQ_W-1:0]);
 
     a_queue_links :
     assert property (!links_bad[queue]);

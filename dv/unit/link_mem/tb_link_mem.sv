@@ -57,6 +57,8 @@ module tb_link_mem;
   logic [          27:0] po_walk_beyond;
   logic [  4*CELL_W-1:0] po_walk_first;
   logic [          63:0] po_walk_seq;
+  logic [     64*16-1:0] occ_commit_seq;
+  logic [     64*16-1:0] occ_commit_next;
   logic [           3:0] lm_walk_done;
   logic [           3:0] lm_evict_run_valid;
   logic [           3:0] po_evict_run_ready;
@@ -122,6 +124,7 @@ module tb_link_mem;
       .po_walk_beyond       (po_walk_beyond),
       .po_walk_first        (po_walk_first),
       .po_walk_seq          (po_walk_seq),
+      .occ_commit_seq       (occ_commit_seq),
       .lm_walk_done         (lm_walk_done),
       .lm_evict_run_valid   (lm_evict_run_valid),
       .po_evict_run_ready   (po_evict_run_ready),
@@ -270,6 +273,7 @@ module tb_link_mem;
   int spliced_count[QUEUES];
   int commit_order[$];
   bit beyond_open[QUEUES];
+  int claim_seq_last[QUEUES];
   int pipe_todo[4][$];
   int pipe_pos[4];
 
@@ -493,7 +497,15 @@ module tb_link_mem;
     end
     if (beyond > 0) beyond_open[queue] = 1'b1;
     if (named == 0) search_walks++;
+    claim_seq_last[queue] = seq;
     return 1;
+  endfunction
+
+  // S counts back from the commits sent to the queue, but never below the
+  // queue's last claim, because the commit count it samples only grows
+  function automatic int claim_seq(int queue, int back);
+    int seq = sent_count[queue] - back;
+    return (seq < claim_seq_last[queue]) ? claim_seq_last[queue] : seq;
   endfunction
 
   // claim record fields of one arrival
@@ -530,8 +542,7 @@ module tb_link_mem;
       int back = (k == 0) ? seq_back0 : seq_back1;
       int queue = port * 8 + cls;
       if (cls < 0 || beyond_open[queue]) continue;
-      seq = sent_count[queue] - back;
-      if (seq < 0) seq = 0;
+      seq = claim_seq(queue, back);
       if (form_claim(queue, seq, named, beyond, first)) begin
         any = 1;
         decide_named[(pipe*8+cls)*5+:5] = named;
@@ -617,6 +628,10 @@ module tb_link_mem;
 
   // drive, just after the clock edge
   task automatic drive();
+    // occupancy counts a commit two cycles after its last beat
+    occ_commit_seq = occ_commit_next;
+    for (int q = 0; q < QUEUES; q++) occ_commit_next[q*16+:16] = sent_count[q];
+
     tr_append_valid = '0;
     tr_append_last  = '0;
     for (int pipe = 0; pipe < 4; pipe++) begin
@@ -1009,10 +1024,9 @@ module tb_link_mem;
     ids.push_back(id);
   endtask
 
-  // S counts back from the commits sent to the queue
   task automatic claim_now(int queue, int named, int beyond, int back);
     int first;
-    int seq = sent_count[queue] - back;
+    int seq = claim_seq(queue, back);
     decide_clear();
     if (!form_claim(queue, seq, named, beyond, first)) begin
       check(0, $sformatf("directed claim on queue %0d does not fit", queue));
@@ -1250,6 +1264,7 @@ module tb_link_mem;
       sent_count[q] = 0;
       spliced_count[q] = 0;
       beyond_open[q] = 0;
+      claim_seq_last[q] = 0;
     end
     for (int p = 0; p < 8; p++) begin
       port_id[p] = -1;
@@ -1266,6 +1281,8 @@ module tb_link_mem;
     tr_append_length = '0;
     occ_start_valid = '0;
     occ_start_queue = '0;
+    occ_commit_seq = '0;
+    occ_commit_next = '0;
     dq_read_valid = '0;
     dq_read_addr = '0;
     decide_clear();
@@ -1598,6 +1615,46 @@ module tb_link_mem;
       check(queue_is(60, expected), "head advance lost packets when the tail reused its cell");
       check(dut.u_queues.present_reg[60] && dut.u_queues.head_cell_reg[60] == packet_cells[ids[1]][0],
             "head advance emptied the queue or took the wrong head");
+      drain();
+    end
+
+    // An old packet stays at the bottom of its queue while more than 32,768
+    // newer packets commit above it and are evicted by name. A claim with only
+    // beyond cells and three newer packets above its number must pass those
+    // three and take the old one.
+    begin
+      int old;
+      int newer[$];
+      ids.delete();
+      send(35, 1);
+      settle(2000);
+      old = ids[0];
+      free_rate = 100;
+      while (sent_count[35] <= 32768 + 16) begin
+        ids.delete();
+        for (int i = 0; i < 16; i++) void'(new_packet(i % 4, 35, 1));
+        settle(4000);
+        step(1);
+        claim_now(35, 16, 0, 0);
+        settle(4000);
+      end
+      expected = '{old};
+      check(queue_is(35, expected), "the old packet left its queue while newer ones were evicted");
+      ids.delete();
+      for (int i = 0; i < 3; i++) send(35, 1);
+      newer = ids;
+      settle(2000);
+      step(1);
+      claim_now(35, 0, 1, 3);
+      expected = '{old};
+      check(expect_events(expected), "the claim beyond the window expects the old packet");
+      for (int i = 0; i < 2; i++) send(35, 1);
+      settle(4000);
+      check(evict_seen[old] == 1, $sformatf(
+            "the packet %0d commits below the claim was not evicted", sent_count[35] - 5));
+      check(queue_order[35].size() == 5 && queue_order[35][0] == newer[0] &&
+              queue_order[35][2] == newer[2], "the search took a newer packet or left the queue");
+      free_rate = 80;
       drain();
     end
 
