@@ -131,9 +131,9 @@ on one queue consistent.
   cycle of their last ``m_wr`` handshake, in pipe order within a cycle, and
   a splice waits for no walk.
 * A walk starts only when every packet of the queue committed before its
-  claim (commit number below the claim's ``S``) is spliced and no start is
-  pending on the queue. While the walk runs, ``po_queue_busy`` holds the
-  queue's ``lm_head_valid`` low, so no start is granted on it.
+  claim is spliced and no start is pending on the queue. While the walk
+  runs, ``po_queue_busy`` holds the queue's ``lm_head_valid`` low, so no
+  start is granted on it.
 * When the head is a named packet that is not yet unlinked, occupancy
   neither grants nor answers empty (see Occupancy).
 * A splice in the cycle of an unlink is applied after it, and takes the new
@@ -490,6 +490,7 @@ Signal                       Dir     Width         Meaning
 ``po_walk_first``            >lm     4xCW          First cell of the newest named
                                                    packet.
 ``po_walk_seq``              >lm     4x16          ``S`` of the claim.
+``occ_commit_seq``           >lm     64x16         ``commit_seq(q)`` from occupancy.
 ``lm_walk_done``             lm>     4             The lane's unlink is applied.
 ``lm_evict_run_valid``       lm>     4             One run of the lane's packet
                                                    under eviction.
@@ -521,6 +522,23 @@ record, and reads the record of the packet below during the runs. Named
 packets are evicted first, then whole packets below them until the beyond
 cells are covered. The span ends above the packet below it, and a single
 unlink joins that packet to the one above the span.
+
+No commit number is compared with the claim's ``S``, because a packet can
+stay in its queue while any number of newer packets commit above it and are
+evicted. The walker takes the queue's commit count ``C`` from occupancy
+(``occ_commit_seq``) and its splice count ``P`` from the link memory, both
+modulo 2^16. Every packet committed to the queue since the claim is live when
+the walk starts. Claims of a queue are served in decision order and evict
+only packets committed before their own ``S``, which never falls, and a
+packet above a claimed one cannot start. These packets hold distinct cells
+and the claim holds at least one more, so ``C - S`` is below ``NUM_CELLS``.
+Occupancy counts a commit two cycles after its last beat, before its
+splice, so ``C - P`` counts committed packets not yet spliced. Each of them
+holds a commit ticket, at most ten a pipe, so ``C - P <= 40``. Both
+differences are therefore exact in 16 bits. The queue is settled when
+``C - P <= C - S``, and ``(C - S) - (C - P)`` is then the number of packets
+spliced above the claim. A search passes exactly that many records from the
+tail, and the newest named packet is exactly that many below the tail.
 
 A walk takes its command in one cycle and checks its queue in the next. When
 the record it starts from is in the head or tail registers, the first run

@@ -363,7 +363,9 @@ list of ``q``, the newest packets committed before ``S_C`` that are neither
 evicted nor started. These are first its named packets, whole, and then, if
 ``C`` took ``x > 0`` beyond-window cells, the whole packets below them until
 the ``x`` cells are covered. The last of these may overshoot by ``s`` cells
-(the straddler).
+(the straddler). A packet is committed before ``S_C`` when its commit is
+part of ``S(X-1)``, at any age of the queue, so the modulus never changes
+which packets qualify.
 
 Every evicted packet produces exactly one event on one of the four
 ``m_evict`` lanes, carrying the queue, the packet's first cell (its first

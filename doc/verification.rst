@@ -482,7 +482,10 @@ Testbench            What it checks
 ``tb_link_mem``      Link memory with the push-out engine against a queue model: appends,
                      commits in ticket order, starts, reads of started packets, claims with
                      named packets and beyond cells, events in service order, reuse of
-                     just-freed cells, resets.
+                     just-freed cells, resets. A packet stays at the bottom of its queue
+                     while 32,784 newer ones commit and are evicted by name, and a claim
+                     with only beyond cells and three newer packets above it must take
+                     it. The claims' ``S`` never falls on a queue.
 ``tb_dequeue``       Dequeue ports against stand-ins of occupancy and link memory: start timing,
                      beats, reads, frees after ``READ_LATENCY``.
 ``tb_csr``           Registers, strobes, PSLVERR rules, counters, irq, against a register model.
@@ -517,7 +520,10 @@ Checker                            Main properties
                                    a conflict and granted within four offered cycles, at most
                                    one successor read per cycle and alone, one read per record
                                    bank, record writes with room, head valid rules, unlinks
-                                   apart from starts and head advances.
+                                   apart from starts and head advances, at most 40 commits
+                                   counted and not spliced under a walk, the newest named
+                                   packet at the tail exactly when nothing was spliced above
+                                   the claim, no search passing the head.
 ``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, walks issued only
                                    from the four oldest records and each class once, a class
                                    never issued while an older record's class of its queue
@@ -814,12 +820,6 @@ Known weaknesses
   younger claim of a queue first is seen only where that changes the set,
   which ``claims_order_mixed`` and ``shared_chunk_eviction`` arrange with
   packets of different sizes and claims beyond the window.
-* A search walk of a claim with beyond cells only passes over the packets
-  committed after the claim by comparing 16-bit commit numbers. A packet
-  more than 32,768 commits older than the claim would be passed over too. No
-  test reaches this, and a fix that counts the packets spliced after the
-  claim failed the link memory's unit testbench with four lanes and was not
-  kept.
 * The throughput set-up was settled after three short runs. With classes
   drawn uniformly the figure depended on how each side spread its cells
   over classes, and the ideal model was no upper bound (-3.10 % and
