@@ -193,19 +193,18 @@ module sbm_link_walk #(
   wire [REC_W-1:0] loaded = load_done_ram ? record_data : load_register;
 
   // Commit numbers wrap, so a record's number is never compared with the
-  // claim's. Every packet committed since the claim is live and few commits
-  // wait for their splice, so both differences are exact in 16 bits, and
-  // their difference counts the packets spliced above the claim.
+  // claim's. The packets committed since the claim are all live, so fewer
+  // than 2^16, and at most 40 commits wait for their splice. Splices since
+  // the claim then stay within the commits since the claim exactly when every
+  // older packet is spliced, and they count the packets above the claim.
   wire [SEQ_W-1:0] claim_age = commit_seq - seq_reg;
-  wire [SEQ_W-1:0] splice_lag = commit_seq - splice_seq;
-  wire [SEQ_W:0] newer_gap = {1'b0, claim_age} - {1'b0, splice_lag};
-  wire [SEQ_W-1:0] newer_count = newer_gap[SEQ_W-1:0];
+  wire [SEQ_W-1:0] newer_count = splice_seq - seq_reg;
 
   // every packet older than the claim is spliced and no start is in flight
-  wire settled = !detach_busy && present && !newer_gap[SEQ_W];
+  wire settled = !detach_busy && present && (newer_count <= claim_age);
 
   // a search passes the newer packets from the tail down, one record each
-  wire passed = waiting ? (newer_count == {SEQ_W{1'b0}}) : (newer_reg == {SEQ_W{1'b0}});
+  wire passed = waiting ? (splice_seq == seq_reg) : (newer_reg == {SEQ_W{1'b0}});
 
   // A record in the registers starts the walk in the settled cycle. A search
   // with packets above the claim goes on from the load state.

@@ -403,7 +403,8 @@ module sbm_link_walk_checker #(
     input logic              load_done,
     input logic              passed,
     input logic [      15:0] newer_count,
-    input logic [      15:0] splice_lag,
+    input logic [      15:0] commit_seq,
+    input logic [      15:0] splice_seq,
     input logic              more_after,
     input logic              cur_is_head,
     input logic [CELL_W-1:0] load_addr,
@@ -433,10 +434,10 @@ module sbm_link_walk_checker #(
   // packets with a commit ticket, at most ten a pipe
   localparam int SPLICE_LAG = 4 * 10;
 
-  // The newer count is exact only while the commits not yet spliced are
-  // few, that is, while no splice runs ahead of the occupancy count.
+  // The settle test and the newer count are exact only while the commits
+  // not yet spliced are few, and no splice runs ahead of the commit count.
   a_splice_lag :
-  assert property (busy |-> splice_lag <= SPLICE_LAG);
+  assert property (busy |-> 16'(commit_seq - splice_seq) <= SPLICE_LAG);
 
   // Only the newer packets lie above the claim's newest named packet, so it
   // is the tail exactly when there are none.
