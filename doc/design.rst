@@ -527,18 +527,20 @@ No commit number is compared with the claim's ``S``, because a packet can
 stay in its queue while any number of newer packets commit above it and are
 evicted. The walker takes the queue's commit count ``C`` from occupancy
 (``occ_commit_seq``) and its splice count ``P`` from the link memory, both
-modulo 2^16. Every packet committed to the queue since the claim is live when
-the walk starts. Claims of a queue are served in decision order and evict
-only packets committed before their own ``S``, which never falls, and a
-packet above a claimed one cannot start. These packets hold distinct cells
-and the claim holds at least one more, so ``C - S`` is below ``NUM_CELLS``.
-Occupancy counts a commit two cycles after its last beat, before its
-splice, so ``C - P`` counts committed packets not yet spliced. Each of them
-holds a commit ticket, at most ten a pipe, so ``C - P <= 40``. Both
-differences are therefore exact in 16 bits. The queue is settled when
-``C - P <= C - S``, and ``(C - S) - (C - P)`` is then the number of packets
-spliced above the claim. A search passes exactly that many records from the
-tail, and the newest named packet is exactly that many below the tail.
+modulo 2^16 like ``S``. Every packet committed to the queue since the claim
+is live when the walk starts. Claims of a queue are served in decision order
+and evict only packets committed before their own ``S``, which never falls,
+and a packet above a claimed one cannot start. These packets hold distinct
+cells and the claim holds at least one more, so ``C - S`` is below
+``NUM_CELLS``. Occupancy counts a commit two cycles after its last beat,
+before its splice, so ``C - P`` counts committed packets not yet spliced.
+Each of them holds a commit ticket, at most ten a pipe, so ``C - P <= 40``.
+When every packet older than the claim is spliced, ``P - S <= C - S`` and
+both are below 2^16. Otherwise ``C - S`` is below 40, while ``P - S`` taken
+modulo 2^16 is above 65,496. The queue is therefore settled exactly when
+``P - S <= C - S`` modulo 2^16, and ``P - S`` is then the number of packets
+spliced above the claim. A search passes exactly that many records from the tail, and the
+newest named packet is exactly that many below the tail.
 
 A walk takes its command in one cycle and checks its queue in the next. When
 the record it starts from is in the head or tail registers, the first run

@@ -193,6 +193,14 @@ queue number of walk 0 through the unlink grant, which compares the queues
 and predecessor banks of the four walkers, and the head and tail update of
 that queue, into the write queue of record bank 15 (53 levels).
 
+The walkers were then changed to count the packets spliced above a claim
+from the queue's commit and splice counts instead of comparing commit
+numbers. ``make synth-unit-link_mem`` gave -473 ps worst slack (total
+-2,971,607 ps), 414,518 cells, 41,440 registers and 594,145 um2. The worst
+path is of the same kind, from the queue number of walk 3 into the write
+queue of record bank 14 (43 levels). The paths that stay inside a walker
+have 15 ps or more to spare, against -53 ps in the run before the change.
+
 The free-cell manager was also changed after this run. The chunk count of
 each bank and the head and count of the ready list are selected from
 precomputed values by an AND-OR, and the cells of each merged run are
