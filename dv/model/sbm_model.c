@@ -78,6 +78,7 @@ struct packet {
   int claim_verdict;
   int covered;
   int delivered;
+  int exact_mark;
   int prev;
   int next;
   int chain;
@@ -187,10 +188,12 @@ struct model {
 
   struct snapshot history[HISTORY];
 
-  /* uncovered straddler cells before their reports, and the part of them that
-     the exact policy would already have spent */
+  /* uncovered straddler cells before their reports, in all and per queue,
+     and the part of them that exact LQD would already have spent */
   int pending_surplus;
+  int pending_queue[QUEUES];
   int pending_spent;
+  int decision_serial;
   int first_decision;
   int last_decision;
 
@@ -745,6 +748,12 @@ static void start_apply(int cycle, int port, const struct port_state *state) {
   }
 }
 
+/* a packet named or covered by the decision being made */
+static void eviction_tally(const struct packet *packet) {
+  model->counts[SBM_COUNT_CLAIMED_PACKETS]++;
+  if (packet->exact_mark != model->decision_serial) model->counts[SBM_COUNT_INVERSIONS]++;
+}
+
 /* the beyond part of a claim, newest eligible packets outside the window first */
 static void beyond_mark(int cycle, int queue, int cells) {
   int remaining = cells;
@@ -764,6 +773,8 @@ static void beyond_mark(int cycle, int queue, int cells) {
     remaining -= packet->covered;
     if (remaining == 0) below = packet->cells - packet->covered;
     model->pending_surplus += packet->cells - packet->covered;
+    model->pending_queue[queue] += packet->cells - packet->covered;
+    eviction_tally(packet);
   }
   if (remaining > 0) {
     fail(cycle, "model: queue %d has %d beyond cells that no packet holds", queue, remaining);
@@ -816,22 +827,76 @@ static int held_back(const struct sbm_decide_state *state, const struct sbm_deci
 }
 
 /*
-  The exact policy takes packets whole, so a straddler's uncovered cells are
-  free at its claim and not at its report. A push-out or policy drop that
-  these cells would have admitted is an inversion of its own kind, and the
-  cells it would have used are not offered again.
+  Exact LQD takes packets whole and frees their surplus at once, so a
+  straddler's uncovered cells are free from its claim and not from its
+  report. The exact decision sees the state with those cells free and gone
+  from their queues, less the cells that earlier exact decisions would have
+  used, and sees every eligible packet. It marks the packets it would evict
+  with the decision's serial number and returns its code.
 */
-static void surplus_deviation(const struct sbm_decide_result *result, int free_before, int hidden) {
-  int spare = model->pending_surplus - model->pending_spent;
-  int free_exact = free_before + spare;
+static int exact_decide(int cycle, const struct sbm_decide_arrival *arrival, int hidden, int *exact_free_used) {
+  int n = cells_of(arrival->length);
+  int spare = max_int(0, model->pending_surplus - model->pending_spent);
+  int free_exact = model->state.free_cells + spare;
   int visible = free_exact - hidden;
-  if (spare <= 0 || result->cells == 0) return;
-  if (result->code != ADMIT_PUSHOUT && result->code != DROP_POLICY) return;
+  int plen[PORTS];
+  int offer[CLASSES];
+  int victim = 0;
+  int best = -1;
+  int allowed;
+  int offered = 0;
+  int rest;
+  int p;
+  int c;
+
+  *exact_free_used = 0;
   if (visible > free_exact) visible = free_exact;
-  if (visible < result->cells) return;
-  if (result->code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_SURPLUS_EVICTIONS]++;
-  else if (result->ideal_code != ADMIT_PUSHOUT) model->counts[SBM_COUNT_DEVIATING_DROPS]++;
-  model->pending_spent += min_int(spare, result->cells - result->visible);
+  if (visible < 0) visible = 0;
+  if (visible >= n) {
+    *exact_free_used = n;
+    return ADMIT;
+  }
+
+  for (p = 0; p < PORTS; p++) {
+    plen[p] = (p == arrival->port) ? n : 0;
+    for (c = 0; c < CLASSES; c++) {
+      int q = p * CLASSES + c;
+      plen[p] += model->state.queue[q].len - model->pending_queue[q];
+    }
+    if (plen[p] > best) {
+      best = plen[p];
+      victim = p;
+    }
+  }
+  allowed = victim != arrival->port ? 0xff : (1 << arrival->cls) - 1;
+  for (c = 0; c < CLASSES; c++) {
+    int q = victim * CLASSES + c;
+    struct sbm_decide_queue queue = model->state.queue[q];
+    queue.len -= model->pending_queue[q];
+    queue.elig -= model->pending_queue[q];
+    offer[c] = (allowed >> c & 1) ? class_offer(&queue, model->state.resv[c], 0) : 0;
+    offered += offer[c];
+  }
+  if (offered < n - visible) return DROP_POLICY;
+
+  /* whole packets from the tail of the lowest class upward */
+  rest = n - visible;
+  for (c = 0; c < CLASSES && rest > 0; c++) {
+    int q = victim * CLASSES + c;
+    int taken = 0;
+    int index;
+    for (index = model->tail[q]; index != NONE && rest > 0 && taken < offer[c];
+         index = model->packets[index].prev) {
+      struct packet *packet = &model->packets[index];
+      if (packet->state != QUEUED) continue;
+      packet->exact_mark = model->decision_serial;
+      taken += packet->cells;
+      rest = max_int(0, rest - packet->cells);
+    }
+  }
+  if (rest > 0) fail(cycle, "model: exact LQD finds %d cells short of its offers on port %d", rest, victim);
+  *exact_free_used = visible;
+  return ADMIT_PUSHOUT;
 }
 
 static void decide_packet(int cycle, int index, int *surplus_before) {
@@ -841,8 +906,9 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   int window_before[CLASSES];
   int victim;
   int port;
-  int free_before;
   int hidden;
+  int exact_code = ADMIT;
+  int exact_free_used = 0;
   int c;
 
   packet = &model->packets[index];
@@ -852,8 +918,10 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   port = 0;
   for (c = 0; c < CLASSES; c++) window_before[c] = 0;
   victim = victim_before(&arrival);
-  free_before = model->state.free_cells;
   hidden = held_back(&model->state, &arrival);
+  model->decision_serial++;
+  if (model->state.pushout && cells_of(arrival.length) > 0)
+    exact_code = exact_decide(cycle, &arrival, hidden, &exact_free_used);
   if (model->state.pushout) {
     /* the victim port is not known yet, so keep every window count */
     static int counts_before[QUEUES];
@@ -872,21 +940,25 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   if (model->first_decision < 0) model->first_decision = cycle;
   model->last_decision = cycle;
   if (model->state.pushout && result.deficit > 0) press(cycle, &arrival, victim);
-  if (model->state.pushout) surplus_deviation(&result, free_before, hidden);
+  if (model->state.pushout && result.cells > 0) {
+    int block_free_used = 0;
+    int spare = max_int(0, model->pending_surplus - model->pending_spent);
+    if (result.code == ADMIT || result.code == ADMIT_PUSHOUT) block_free_used = min_int(result.cells, result.visible);
+    model->pending_spent += min_int(spare, max_int(0, exact_free_used - block_free_used));
+    if (result.code == ADMIT_PUSHOUT && exact_code == ADMIT) model->counts[SBM_COUNT_SURPLUS_EVICTIONS]++;
+    if (result.code == DROP_POLICY && exact_code != DROP_POLICY) model->counts[SBM_COUNT_DEVIATING_DROPS]++;
+  }
   if (result.visible > 0 && *surplus_before > 0 && result.code != DROP_MALFORMED)
     model->counts[SBM_COUNT_SURPLUS_REUSE]++;
   if (result.code == ADMIT || result.code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_ADMITTED_CELLS] += result.cells;
   if (result.code == DROP_POLICY) model->counts[SBM_COUNT_POLICY_DROPS]++;
-  if (result.code == DROP_POLICY && result.ideal_code == ADMIT_PUSHOUT) {
-    model->counts[SBM_COUNT_DROP_DEVIATIONS]++;
-    model->counts[SBM_COUNT_DEVIATING_DROPS]++;
-  }
+  if (result.code == DROP_POLICY && result.ideal_code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_DROP_DEVIATIONS]++;
 
   if (result.code == ADMIT_PUSHOUT) {
     model->counts[SBM_COUNT_PUSHOUT_VERDICTS]++;
     if (result.ideal_victim_port != result.victim_port) model->counts[SBM_COUNT_PORT_DEVIATIONS]++;
     if (result.ideal_victim_port != result.victim_port || result.ideal_victim_class != result.victim_class)
-      model->counts[SBM_COUNT_INVERSIONS]++;
+      model->counts[SBM_COUNT_VICTIM_DEVIATIONS]++;
     if (result.beyond_decision) model->counts[SBM_COUNT_BEYOND_DECISIONS]++;
     *surplus_before += result.surplus;
     for (c = 0; c < CLASSES; c++) {
@@ -912,6 +984,7 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
         named->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
         named->covered = named->cells;
         if (named->refilled) model->counts[SBM_COUNT_REFILLED_CLAIMS]++;
+        eviction_tally(named);
         claimed_add(popped);
       }
 
@@ -1021,6 +1094,7 @@ static void report_apply(int cycle, int index) {
   queue->beyond -= packet->covered;
   if (surplus > 0) {
     model->pending_surplus -= surplus;
+    model->pending_queue[packet->queue] -= surplus;
     if (model->pending_spent > model->pending_surplus) model->pending_spent = model->pending_surplus;
     queue->len -= surplus;
     queue->elig -= surplus;
@@ -1153,7 +1227,9 @@ void sbm_model_reset(void) {
   if (!model) return;
   memset(model->counts, 0, sizeof model->counts);
   model->pending_surplus = 0;
+  memset(model->pending_queue, 0, sizeof model->pending_queue);
   model->pending_spent = 0;
+  model->decision_serial = 0;
   model->first_decision = -1;
   model->last_decision = -1;
   memset(&model->state, 0, sizeof model->state);
@@ -1434,17 +1510,19 @@ int sbm_model_tick(int cycle) {
 
 static double share(int part, int whole) { return whole == 0 ? 0.0 : 100.0 * part / whole; }
 
-/* inversions of every kind since reset, as counts and as shares of the push-outs */
+/* inversions since reset over the push-out verdicts, and the deviations by kind */
 static void inversion_report(void) {
   int pushouts = model->counts[SBM_COUNT_PUSHOUT_VERDICTS];
-  int victim = model->counts[SBM_COUNT_INVERSIONS];
+  int inverted = model->counts[SBM_COUNT_INVERSIONS];
+  int victim = model->counts[SBM_COUNT_VICTIM_DEVIATIONS];
   int surplus = model->counts[SBM_COUNT_SURPLUS_EVICTIONS];
   int drops = model->counts[SBM_COUNT_DEVIATING_DROPS];
   int span = sbm_model_count(SBM_COUNT_DECISION_CYCLES);
-  printf("RATIO inversions_by_kind %0.4f %% of %d push-outs: victim %d (%0.4f %%), surplus eviction %d "
-         "(%0.4f %%), deviating drop %d (%0.4f %%) of %d policy drops\n",
-         share(victim + surplus + drops, pushouts), pushouts, victim, share(victim, pushouts), surplus,
-         share(surplus, pushouts), drops, share(drops, pushouts), model->counts[SBM_COUNT_POLICY_DROPS]);
+  printf("RATIO inversions %0.4f %% of %d push-outs: %d of %d evicted packets not evicted by exact LQD; victim "
+         "deviation %d (%0.4f %%), surplus eviction %d (%0.4f %%), deviating drop %d (%0.4f %%) of %d policy drops\n",
+         share(inverted, pushouts), pushouts, inverted, model->counts[SBM_COUNT_CLAIMED_PACKETS], victim,
+         share(victim, pushouts), surplus, share(surplus, pushouts), drops, share(drops, pushouts),
+         model->counts[SBM_COUNT_POLICY_DROPS]);
   printf("RATIO decisions_per_cycle %0.4f, %d verdicts over decision cycles %d to %d\n",
          span == 0 ? 0.0 : (double)model->counts[SBM_COUNT_VERDICTS] / span, model->counts[SBM_COUNT_VERDICTS],
          model->first_decision, model->last_decision);

@@ -59,6 +59,8 @@ int sbm_model_count(int which);
 #define SBM_COUNT_VERDICTS 0
 #define SBM_COUNT_PUSHOUT_VERDICTS 1
 #define SBM_COUNT_EVICTIONS 2
+/* priority inversions: evicted packets, named or covered beyond a window,
+   that exact LQD on the same state would not evict */
 #define SBM_COUNT_INVERSIONS 3
 #define SBM_COUNT_PORT_DEVIATIONS 4
 #define SBM_COUNT_BEYOND_DECISIONS 5
@@ -78,14 +80,18 @@ int sbm_model_count(int which);
 #define SBM_COUNT_DROP_DEVIATIONS 19
 /* named packets that entered their window by the refill */
 #define SBM_COUNT_REFILLED_CLAIMS 20
-/* push-outs that a straddler's uncovered cells, free at once in the exact
-   policy, would have admitted */
+/* push-outs that exact LQD admits into free cells, because a straddler's
+   uncovered cells are free at once there */
 #define SBM_COUNT_SURPLUS_EVICTIONS 21
-/* policy drops that the exact policy would push out or, with those cells,
-   admit */
+/* policy drops that exact LQD admits or pushes out */
 #define SBM_COUNT_DEVIATING_DROPS 22
 /* cycles from the first decision since reset to the last, both included */
 #define SBM_COUNT_DECISION_CYCLES 23
+/* push-outs whose victim port or lowest victim class differs from exact LQD
+   without window limits on the unadjusted state */
+#define SBM_COUNT_VICTIM_DEVIATIONS 24
+/* packets that push-out verdicts name or cover beyond a window */
+#define SBM_COUNT_CLAIMED_PACKETS 25
 
 /* exact state S(X) after the last processed decision cycle */
 int sbm_model_queue_len(int queue);

@@ -451,7 +451,14 @@ static void test_straddler_blocks(int wrong) {
   expect_value(sbm_model_queue_len(8), 0, "straddler: queue empty");
 }
 
-/* X(q) > 0 limits the offer to the window, and the inversion count sees it */
+/*
+  X(q) > 0 limits the offer to the window, and the deviation counts see it.
+  Exact LQD frees the 36 uncovered cells of the 40-cell straddler at the
+  first claim, so it admits the later arrivals and evicts nothing: the 52-cell
+  packet of port 2, the two one-cell packets and the 4-cell and 72-cell
+  packets of class 1 are inversions. It would have used 1 and then 3 of the
+  36 cells.
+*/
 static void test_region_limit(void) {
   int ports[20];
   int classes[20];
@@ -479,6 +486,8 @@ static void test_region_limit(void) {
   verdict(0, a, ADMIT_PUSHOUT, 1, 0);
   tick_to(now + 1);
   expect_value(sbm_model_queue_beyond(8), 4, "region limit: X(q)");
+  expect_value(sbm_model_count(SBM_COUNT_CLAIMED_PACKETS), 17, "region limit: 16 named packets and the straddler");
+  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 0, "region limit: exact LQD takes the same packets");
 
   /* port 2 is longest now, and its 52-cell packet makes room for two 1-cell packets of queue 8 */
   b = descriptor(0, 1, 0, 1);
@@ -497,14 +506,17 @@ static void test_region_limit(void) {
   tick_to(now + 4);
   verdict(0, a, ADMIT_PUSHOUT, 1, 0);
   tick_to(now + 1);
-  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 0, "region limit: window covers, no inversion");
+  expect_value(sbm_model_count(SBM_COUNT_VICTIM_DEVIATIONS), 0, "region limit: window covers, no victim deviation");
+  expect_value(sbm_model_count(SBM_COUNT_CLAIMED_PACKETS), 21, "region limit: claimed packets");
+  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 4, "region limit: evictions that the straddler's free cells avoid");
 
   /* window empty: class 0 offers nothing, the unlimited LQD would take class 0 */
   a = descriptor(0, 3, 0, 4);
   tick_to(now + 4);
   verdict(0, a, ADMIT_PUSHOUT, 1, 1);
   tick_to(now + 1);
-  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 1, "region limit: inversion counted");
+  expect_value(sbm_model_count(SBM_COUNT_VICTIM_DEVIATIONS), 1, "region limit: victim deviation counted");
+  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 5, "region limit: the class 1 packet is inverted");
   expect_value(errors, 0, "region limit: verdicts accepted");
 }
 
