@@ -1,6 +1,8 @@
-// model counters of the inversion kinds
+// model counters of the inversions and the deviations by kind
 localparam int COUNT_SURPLUS_EVICTIONS = 21;
 localparam int COUNT_DEVIATING_DROPS = 22;
+localparam int COUNT_VICTIM_DEVIATIONS = 24;
+localparam int COUNT_CLAIMED_PACKETS = 25;
 
 // packet lengths and classes of the stress mix, in equal shares
 localparam int STRESS_LENGTHS[5] = '{64, 129, 576, 1500, 9216};
@@ -11,6 +13,8 @@ localparam int STRESS_PHASES = 4;
 typedef struct {
   int verdicts;
   int pushouts;
+  int inverted;
+  int claimed;
   int victim;
   int surplus;
   int drops;
@@ -22,7 +26,9 @@ function automatic policy_counts_t policy_counts();
   policy_counts_t counts;
   counts.verdicts = sbm_model_count(COUNT_VERDICTS);
   counts.pushouts = sbm_model_count(COUNT_PUSHOUT_VERDICTS);
-  counts.victim = sbm_model_count(COUNT_INVERSIONS);
+  counts.inverted = sbm_model_count(COUNT_INVERSIONS);
+  counts.claimed = sbm_model_count(COUNT_CLAIMED_PACKETS);
+  counts.victim = sbm_model_count(COUNT_VICTIM_DEVIATIONS);
   counts.surplus = sbm_model_count(COUNT_SURPLUS_EVICTIONS);
   counts.drops = sbm_model_count(COUNT_DEVIATING_DROPS);
   counts.policy_drops = sbm_model_count(COUNT_POLICY_DROPS);
@@ -34,6 +40,8 @@ function automatic policy_counts_t policy_since(policy_counts_t baseline);
   policy_counts_t now = policy_counts();
   now.verdicts -= baseline.verdicts;
   now.pushouts -= baseline.pushouts;
+  now.inverted -= baseline.inverted;
+  now.claimed -= baseline.claimed;
   now.victim -= baseline.victim;
   now.surplus -= baseline.surplus;
   now.drops -= baseline.drops;
@@ -43,10 +51,12 @@ function automatic policy_counts_t policy_since(policy_counts_t baseline);
 endfunction
 
 function automatic void policy_inversion_line(string name, policy_counts_t counts);
-  $display("RATIO %s_inversions %0.4f %% of %0d push-outs: victim %0d (%0.4f %%), surplus eviction %0d (%0.4f %%), deviating drop %0d (%0.4f %%) of %0d policy drops, %0d beyond-window decisions",
-           name, target_percent(counts.victim + counts.surplus + counts.drops, counts.pushouts),
-           counts.pushouts, counts.victim, target_percent(counts.victim, counts.pushouts),
-           counts.surplus, target_percent(counts.surplus, counts.pushouts), counts.drops,
+  $display("RATIO %s_inversions %0.4f %% of %0d push-outs: %0d of %0d evicted packets not evicted by exact LQD",
+           name, target_percent(counts.inverted, counts.pushouts), counts.pushouts,
+           counts.inverted, counts.claimed);
+  $display("RATIO %s_deviations victim %0d (%0.4f %%), surplus eviction %0d (%0.4f %%), deviating drop %0d (%0.4f %%) of push-outs, %0d policy drops, %0d beyond-window decisions",
+           name, counts.victim, target_percent(counts.victim, counts.pushouts), counts.surplus,
+           target_percent(counts.surplus, counts.pushouts), counts.drops,
            target_percent(counts.drops, counts.pushouts), counts.policy_drops, counts.beyond);
 endfunction
 
@@ -511,7 +521,7 @@ task automatic test_target_stress_mix();
   settle();
   counts = policy_since(baseline);
 
-  rate = target_percent(counts.victim, counts.pushouts);
+  rate = target_percent(counts.inverted, counts.pushouts);
   $display("WINDOW stress_mix %0d cycles, %0d arrivals, %0.2f %% of them met a full buffer, ready %0.2f %%",
            window, arrivals, target_percent(full, arrivals), target_percent(ready, window));
   $display("RATIO stress_mix_decisions_per_cycle %0.4f, %0d verdicts in %0d measured cycles",
@@ -526,6 +536,9 @@ task automatic test_target_stress_mix();
                        counts.pushouts);
   target_line("stress_inversions", rate, "% of push-outs", INVERSION_LIMIT,
               rate <= INVERSION_LIMIT, reason);
+  check(reason != "" || rate <= INVERSION_LIMIT, $sformatf(
+        "stress_mix: priority inversions %0.4f %% of push-outs (%0d of %0d), limit %0.1f %%", rate,
+        counts.inverted, counts.pushouts, INVERSION_LIMIT));
   target_latency_line();
 endtask
 

@@ -416,7 +416,7 @@ task automatic test_target_fragmentation(int mode, string name, real limit);
   target_latency_line();
 endtask
 
-// decisions that exact LQD without window limits would take differently, in a three-class mix
+// evictions that exact LQD would not choose, in a three-class mix
 task automatic test_target_inversions();
   int cycles = target_plusarg("TARGET_CYCLES", 60000);
   int pushouts_before = sbm_model_count(COUNT_PUSHOUT_VERDICTS);
@@ -457,7 +457,7 @@ task automatic test_target_inversions();
   beyond = sbm_model_count(COUNT_BEYOND_DECISIONS) - beyond_before;
   rate = target_percent(inversions, pushouts);
   beyond_rate = target_percent(beyond, pushouts);
-  $display("target_inversions: %0d push-out verdicts, %0d evictions, %0d inversions, %0d victim port deviations, %0d beyond-window decisions",
+  $display("target_inversions: %0d push-out verdicts, %0d evictions, %0d inverted evictions, %0d victim port deviations, %0d beyond-window decisions",
            pushouts, evictions, inversions, deviations, beyond);
   $display("WINDOW inversions %0d cycles of arrivals, %0d push-out verdicts", cycles, pushouts);
   if (pushouts == 0 || evictions == 0) reason = "no push-out";
@@ -466,6 +466,9 @@ task automatic test_target_inversions();
                        evict_events - events_before);
   target_line("inversions", rate, "% of push-outs", INVERSION_LIMIT, rate <= INVERSION_LIMIT,
               reason);
+  check(reason != "" || rate <= INVERSION_LIMIT, $sformatf(
+        "target_inversions: priority inversions %0.4f %% of push-outs (%0d of %0d), limit %0.1f %%",
+        rate, inversions, pushouts, INVERSION_LIMIT));
   $display("RATIO beyond_window_decisions %0.4f %% of push-outs (%0d of %0d), no limit stated",
            beyond_rate, beyond, pushouts);
   target_latency_line();
