@@ -168,9 +168,10 @@ Second reading
      - Target 3 counts only wrong classes, hiding wrong victim ports.
      - medium
      - The testbench compares every verdict exactly, and counts as an
-       inversion any push-out whose victim port or class differs from exact
-       LQD without window limits on the same state.
-     - ``target_inversions_short`` and ``make targets``.
+       inversion every evicted packet that exact LQD on the same state would
+       not evict, so a wrong victim port, class or packet is counted.
+     - ``target_inversions_short``, ``target_stress_mix_short`` and
+       ``make targets``.
    * - R-6
      - A whole-packet eviction takes a reserved class far below its
        reservation.

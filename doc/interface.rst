@@ -412,13 +412,27 @@ Same-cycle meetings
 Inversions and beyond-window decisions
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-For every push-out decision the testbench also computes exact priority-aware
-LQD without window limits on the same state, in which every eligible packet
-of the queue is visible, packets are taken whole and the surplus is free at
-once. The push-out is a *priority inversion* when its victim port or its
-victim class differs from that decision. A *beyond-window decision* is a
-push-out that takes step 8b. Both are counted and reported as ratios to the
-push-out verdicts, and the priority-inversion target applies to the first.
+For every arrival with ``vis < n`` the testbench also decides the arrival by
+exact priority-aware LQD on the same state. Exact LQD sees every eligible
+packet of a queue. Its victim port is chosen as in step 4 and its allowed
+classes as in step 5, and each allowed class offers as in step 6 without the
+window limit. It takes whole packets from the tail of the lowest allowed class
+with an offer, newest first, and moves to the next class only when that offer
+is used up. The surplus of its claim is free at once. Its state differs from
+``S`` only by the uncovered cells of straddlers whose reports have not yet
+entered the state. These cells are free in it and are no longer part of
+``len``, ``elig`` or ``plen``. When an exact decision uses more free cells than
+the verdict did, the difference is taken from these cells, so later exact
+decisions no longer see it.
+
+A *priority inversion* is a packet that a push-out verdict names or covers
+beyond a window, the straddler included, and that exact LQD would not evict
+in that decision. When exact LQD admits the arrival into free cells or drops
+it, every packet of the push-out is an inversion. The inversion figure is the
+number of inversions divided by the number of ``ADMIT_PUSHOUT`` verdicts, and
+the priority-inversion target applies to it. A *beyond-window decision* is a
+push-out that takes step 8b. It is counted and reported as a ratio to the
+push-out verdicts.
 
 Admission policy (SBM-DT)
 -------------------------

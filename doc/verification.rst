@@ -75,10 +75,15 @@ every event that a decision cycle needs is known. It checks the following.
 * Its own invariants. ``F`` plus the queued and read cells equals
   ``NUM_CELLS``, and windows and regions stay consistent.
 
-For every push-out the model also computes exact priority-aware LQD without
-window limits on the same state and counts an inversion when the victim port
-or class differs, and a beyond-window decision when a claim goes beyond a
-window. ``sbm_model_decide()`` exposes the decision function on an explicit
+For every arrival that does not fit the visible free cells the model also
+decides exact priority-aware LQD on its state, as the specification defines
+it for inversions, and marks the packets that exact LQD would evict. Every
+packet that the verdict names or covers beyond a window and that is not
+marked counts as an inversion. The model also counts push-outs whose victim
+port or class differs from exact LQD on the state without the straddlers'
+cells freed (victim deviations), push-outs that exact LQD admits into free
+cells (surplus evictions), policy drops that exact LQD admits or pushes out
+(deviating drops) and beyond-window decisions. ``sbm_model_decide()`` exposes the decision function on an explicit
 state for the decision-path unit testbench. ``make model-test`` runs the
 directed self-test ``dv/model/test_model.c``, which includes illegal
 verdicts, starts and evictions that must be rejected.
@@ -333,7 +338,8 @@ Targets
 -------
 
 The runs of ``dv/tests/targets.tsv`` measure the requirements' targets and
-print one ``TARGET`` line each. A missed target is reported, not failed. A
+print one ``TARGET`` line each. A missed target is reported, not failed,
+except target 3, whose runs fail when the figure is above 0.5 %. A
 figure whose set-up did not hold, for example a buffer that never filled, is
 void. Its line reads ``missed, void:`` with the reason, and the run fails. A
 short run of each target is also in ``make test``.
@@ -369,17 +375,17 @@ Priority inversions (target 3)  The three-class stress mix (``target_stress_mix`
                                 phases of equal length (equal loads, two tied victim ports fed
                                 by the other six, half of the traffic to port 0, Zipfian). The
                                 run fails unless most measured arrivals meet a full buffer. The
-                                figure is the model's inversions (a push-out whose victim port
-                                or class differs from exact LQD without window limits) over
+                                figure is the model's priority inversions (evicted packets,
+                                named or covered beyond a window, that exact LQD on the same
+                                state would not evict, as the specification defines them) over
                                 push-out verdicts, 100,000 cycles at 1,024 cells in
                                 ``make test`` and 1,000,000 at 65,536 cells in ``make targets``
-                                (``target_stress_mix_full``). The run also prints evictions that
-                                a straddler's surplus, free at once in the exact policy, would
-                                have avoided, and policy drops that the exact policy would push
-                                out, each over push-out verdicts, with the share of
-                                beyond-window decisions and the decisions per cycle. The older
-                                mix ``target_inversions`` (classes 0, 3 and 7 on skewed and
-                                Zipfian ports) stays in both lists.
+                                (``target_stress_mix_full``). The run also prints the evicted
+                                packets, the victim deviations, surplus evictions and deviating
+                                drops over push-out verdicts, the share of beyond-window
+                                decisions and the decisions per cycle. The older mix
+                                ``target_inversions`` (classes 0, 3 and 7 on skewed and Zipfian
+                                ports) stays in both lists and is measured the same way.
 Verdict latency (target 4)      Checked on every verdict of every run.
 Throughput (target 5)           Cells delivered by the block over one offered trace, against the
                                 ideal model on the same trace. The difference either way must be
@@ -763,6 +769,12 @@ Run                            Result      Note
                                            cycle that ends at the first reset edge, and the
                                            write at that edge is lost. The held descriptor
                                            and request are taken once after the sweep.
+``target_stress_mix_short``    Fails       Priority inversions 1.31 % of 4,667 push-outs
+                                           (61 of 12,287 evicted packets), against 0.5 %.
+                                           Victim deviations 0, surplus evictions 6,
+                                           deviating drops 497.
+``target_inversions_short``    Fails       Priority inversions 1.10 % of 545 push-outs (6
+                                           of 1,494 evicted packets), against 0.5 %.
 ``reset_one_cycle``            Fails       Seeds 1 to 3, with 0 to 25 cells free and 2 to
                                            22 claimed packets unevicted at the resets. The
                                            scoreboard and the model pass. The readies are
