@@ -427,6 +427,7 @@ endtask
 `include "sbm_tb_review_tests.svh"
 `include "sbm_tb_target_tests.svh"
 `include "sbm_tb_decision_tests.svh"
+`include "sbm_tb_wrap_tests.svh"
 
 task automatic run_test(string name);
   $display("[%0d] test %s, NUM_CELLS %0d, READ_LATENCY %0d, PUSHOUT %0d", cycle, name, NUM_CELLS,
@@ -461,6 +462,8 @@ task automatic run_test(string name);
     "reset_claims": test_reset_claims();
     "dr15": test_dr15();
     "old_head_wrap": test_old_head_wrap();
+    "claim_beyond_wrap_33000": test_claim_beyond_wrap(33000);
+    "claim_beyond_wrap_66000": test_claim_beyond_wrap(66000);
     "cases": test_cases();
     "config_timing": test_config_timing();
     "dt_smoke": test_dt_smoke();
