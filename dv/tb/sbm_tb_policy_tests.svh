@@ -542,10 +542,66 @@ task automatic test_target_stress_mix();
   target_latency_line();
 endtask
 
+// Queue 0 holds 200 one-cell packets, with 20 more in queue 1 for the higher variant, and a
+// class 7 reservation hides every free cell from the other classes. A 20-cell arrival to port 1
+// names the window of queue 0 and claims 4 cells beyond it, and a one-cell arrival to port 1
+// follows in the same cycle or some cycles later. Its victim port is still port 0, whose class 0
+// holds 180 eligible cells, so it must push out one more packet of queue 0.
+task automatic test_offer_after_beyond(int delay, bit higher);
+  string name = higher ? "offer_after_beyond_higher" : $sformatf("offer_after_beyond_%0d", delay);
+  int first;
+  int second;
+  int gap;
+  int evicted;
+  if (!need_cells(1024)) return;
+  fill_queue(0, 0, 200, 1);
+  if (higher) fill_queue(0, 1, 20, 1);
+  settle();
+  apb_write(REG_RESV + 4 * 7, NUM_CELLS / 8, 0);
+  wait_cycles(8);
+  check(sbm_model_queue_elig(0) == 200 && sbm_model_queue_window(0) == 16, $sformatf(
+        "%s: queue 0 holds %0d eligible cells with a window of %0d, expected 200 and 16", name,
+        sbm_model_queue_elig(0), sbm_model_queue_window(0)));
+
+  first = next_packet_id;
+  second = first + 1;
+  send(0, 1, 0, 20 * 128);
+  wait_cycles(delay);
+  send(1, 1, 0, 128);
+  wait_ingress_idle();
+  lane_wait_evictions(name);
+  settle();
+  gap = packets[second].handshake_cycle - packets[first].handshake_cycle;
+  evicted = evicted_cells_of_queue[0];
+  $display("%s: first arrival decided in %0d: code %0d victim %0d/%0d", name,
+           packets[first].handshake_cycle + 2, packets[first].code, packets[first].victim_port,
+           packets[first].victim_class);
+  $display("%s: second arrival decided in %0d: code %0d victim %0d/%0d, %0d cells of queue 0 and %0d of queue 1 evicted",
+           name, packets[second].handshake_cycle + 2, packets[second].code,
+           packets[second].victim_port, packets[second].victim_class, evicted,
+           evicted_cells_of_queue[1]);
+  check(gap == delay, $sformatf("%s: the arrivals came %0d cycles apart, expected %0d", name, gap,
+                                delay));
+  check(packets[first].code == ADMIT_PUSHOUT && packets[first].victim_port == 0 &&
+        packets[first].victim_class == 0, $sformatf(
+        "%s: first arrival code %0d victim %0d/%0d, expected push-out 0/0", name,
+        packets[first].code, packets[first].victim_port, packets[first].victim_class));
+  check(packets[second].code == ADMIT_PUSHOUT && packets[second].victim_port == 0 &&
+        packets[second].victim_class == 0, $sformatf(
+        "%s: second arrival code %0d victim %0d/%0d, expected push-out 0/0", name,
+        packets[second].code, packets[second].victim_port, packets[second].victim_class));
+  check(evicted == 21 && evicted_cells_of_queue[1] == 0, $sformatf(
+        "%s: %0d cells of queue 0 and %0d of queue 1 evicted, expected 21 and 0", name, evicted,
+        evicted_cells_of_queue[1]));
+  apb_write(REG_RESV + 4 * 7, 0, 0);
+endtask
+
 function automatic bit is_policy_test(string name);
   case (name)
     "dr16_tied_64", "dr16_tied_129", "four_longest_pushout", "equal_ports_pushout",
-        "jumbo_one_cell_victims", "dr17_straddler", "target_stress_mix":
+        "jumbo_one_cell_victims", "dr17_straddler", "target_stress_mix", "offer_after_beyond_0",
+        "offer_after_beyond_1", "offer_after_beyond_2", "offer_after_beyond_3",
+        "offer_after_beyond_higher":
     return 1;
     default: return 0;
   endcase
@@ -562,6 +618,11 @@ task automatic run_policy_test(string name);
     "jumbo_one_cell_victims": test_jumbo_one_cell_victims();
     "dr17_straddler": test_dr17_straddler();
     "target_stress_mix": test_target_stress_mix();
+    "offer_after_beyond_0": test_offer_after_beyond(0, 0);
+    "offer_after_beyond_1": test_offer_after_beyond(1, 0);
+    "offer_after_beyond_2": test_offer_after_beyond(2, 0);
+    "offer_after_beyond_3": test_offer_after_beyond(3, 0);
+    "offer_after_beyond_higher": test_offer_after_beyond(0, 1);
     default: check(0, $sformatf("unknown test %s", name));
   endcase
   finish_test();
