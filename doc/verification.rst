@@ -239,6 +239,14 @@ Test                         What it covers
                              packets commit behind it and are pushed out or dequeued, so the
                              tail takes the head's commit number. The head must then start
                              as the oldest packet.
+``claim_beyond_wrap_33000``, A one-cell packet A stays the bottom of queue 0 while 33,000 (or
+``claim_beyond_wrap_66000``  66,000) newer one-cell packets commit to the queue and are named
+                             again by claims of ports 1 to 7, and port 0 is never dequeued.
+                             The window is then named empty, a class 7 reservation hides the
+                             free cells, and a one-cell arrival claims one cell beyond the
+                             window, which only A covers. A's event (queue 0, its first cell,
+                             one cell) must come within ``EVICT_WINDOW``, while five packets
+                             commit to queue 0 above the claim.
 ``claims_order_mixed``       Bursts of four arrivals a cycle against victim ports whose packets
                              hold one to seven cells in an irregular order, so that records of
                              one cycle and of consecutive cycles claim the same queue next to
@@ -769,6 +777,16 @@ Run                            Result      Note
                                            cycle that ends at the first reset edge, and the
                                            write at that edge is lost. The held descriptor
                                            and request are taken once after the sweep.
+``claim_beyond_wrap_33000``    Fails       A is 33,001 commits older than the claim beyond
+                                           the window. ``a_named_older`` fires once in
+                                           cycle 186,282, after the three-packet named claim
+                                           decided in 186,273, and ``a_search_finds`` in
+                                           every cycle from 186,293, after the beyond claim
+                                           decided in 186,288. A has no event, and the run
+                                           stops on the watchdog.
+``claim_beyond_wrap_66000``    Passes      A is 66,003 commits older than the claim, whose
+                                           16-bit numbers compare in order again. A's event
+                                           came within 87 cycles of the claim's verdict.
 ``target_stress_mix_short``    Fails       Priority inversions 1.31 % of 4,667 push-outs
                                            (61 of 12,287 evicted packets), against 0.5 %.
                                            Victim deviations 0, surplus evictions 6,
@@ -828,10 +846,10 @@ Known weaknesses
   packets of different sizes and claims beyond the window.
 * A search walk of a claim with beyond cells only passes over the packets
   committed after the claim by comparing 16-bit commit numbers. A packet
-  more than 32,768 commits older than the claim would be passed over too. No
-  test reaches this, and a fix that counts the packets spliced after the
-  claim failed the link memory's unit testbench with four lanes and was not
-  kept.
+  more than 32,768 commits older than the claim is passed over too, which
+  ``claim_beyond_wrap_33000`` reaches and fails on. A fix that counts the
+  packets spliced after the claim failed the link memory's unit testbench
+  with four lanes and was not kept.
 * The throughput set-up was settled after three short runs. With classes
   drawn uniformly the figure depended on how each side spread its cells
   over classes, and the ideal model was no upper bound (-3.10 % and
