@@ -279,6 +279,14 @@ Test                         What it covers
                              25 evicted runs, 40 dequeued runs, 250 allocated cells and 10
                              cycles with evicted runs waiting, a dequeue run and an allocation
                              per 100 cycles.
+``offer_after_beyond_*``     Queue 0 holds 200 one-cell packets and a class 7 reservation hides
+                             the free cells. A 20-cell arrival to port 1 names the window of
+                             queue 0 and claims 4 cells beyond it, and a one-cell arrival to
+                             port 1 follows in the same cycle or 1 to 3 cycles later (``_0`` to
+                             ``_3``), or in the same cycle with 20 one-cell packets in queue 1
+                             (``_higher``). Queue 0 still holds 180 eligible cells, so the
+                             second arrival must push out one more packet of queue 0 (victim
+                             0/0), and 21 cells of queue 0 and none of queue 1 are evicted.
 ``reset_apb_in_reset``       ``rst_n`` low for 3 to 6 cycles while an APB master that is not reset
                              with the block writes ``IRQ_ENABLE`` with its access phase one or two
                              cycles before ``rst_n`` rises, and holds the write until
@@ -787,6 +795,11 @@ Run                            Result      Note
 ``claim_beyond_wrap_66000``    Passes      A is 66,003 commits older than the claim, whose
                                            16-bit numbers compare in order again. A's event
                                            came within 87 cycles of the claim's verdict.
+``offer_after_beyond_0`` to    Fail        The second arrival is dropped (``DROP_POLICY``),
+``offer_after_beyond_3``                   decided 0 to 3 cycles after the first, and 20
+                                           cells of queue 0 are evicted.
+``offer_after_beyond_higher``  Fails       The second arrival takes one packet of queue 1
+                                           (victim 0/1).
 ``target_stress_mix_short``    Fails       Priority inversions 1.31 % of 4,667 push-outs
                                            (61 of 12,287 evicted packets), against 0.5 %.
                                            Victim deviations 0, surplus evictions 6,
