@@ -75,10 +75,15 @@ every event that a decision cycle needs is known. It checks the following.
 * Its own invariants. ``F`` plus the queued and read cells equals
   ``NUM_CELLS``, and windows and regions stay consistent.
 
-For every push-out the model also computes exact priority-aware LQD without
-window limits on the same state and counts an inversion when the victim port
-or class differs, and a beyond-window decision when a claim goes beyond a
-window. ``sbm_model_decide()`` exposes the decision function on an explicit
+For every arrival that does not fit the visible free cells the model also
+decides exact priority-aware LQD on its state, as the specification defines
+it for inversions, and marks the packets that exact LQD would evict. Every
+packet that the verdict names or covers beyond a window and that is not
+marked counts as an inversion. The model also counts push-outs whose victim
+port or class differs from exact LQD on the state without the straddlers'
+cells freed (victim deviations), push-outs that exact LQD admits into free
+cells (surplus evictions), policy drops that exact LQD admits or pushes out
+(deviating drops) and beyond-window decisions. ``sbm_model_decide()`` exposes the decision function on an explicit
 state for the decision-path unit testbench. ``make model-test`` runs the
 directed self-test ``dv/model/test_model.c``, which includes illegal
 verdicts, starts and evictions that must be rejected.
@@ -234,6 +239,14 @@ Test                         What it covers
                              packets commit behind it and are pushed out or dequeued, so the
                              tail takes the head's commit number. The head must then start
                              as the oldest packet.
+``claim_beyond_wrap_33000``, A one-cell packet A stays the bottom of queue 0 while 33,000 (or
+``claim_beyond_wrap_66000``  66,000) newer one-cell packets commit to the queue and are named
+                             again by claims of ports 1 to 7, and port 0 is never dequeued.
+                             The window is then named empty, a class 7 reservation hides the
+                             free cells, and a one-cell arrival claims one cell beyond the
+                             window, which only A covers. A's event (queue 0, its first cell,
+                             one cell) must come within ``EVICT_WINDOW``, while five packets
+                             commit to queue 0 above the claim.
 ``claims_order_mixed``       Bursts of four arrivals a cycle against victim ports whose packets
                              hold one to seven cells in an irregular order, so that records of
                              one cycle and of consecutive cycles claim the same queue next to
@@ -266,6 +279,14 @@ Test                         What it covers
                              25 evicted runs, 40 dequeued runs, 250 allocated cells and 10
                              cycles with evicted runs waiting, a dequeue run and an allocation
                              per 100 cycles.
+``offer_after_beyond_*``     Queue 0 holds 200 one-cell packets and a class 7 reservation hides
+                             the free cells. A 20-cell arrival to port 1 names the window of
+                             queue 0 and claims 4 cells beyond it, and a one-cell arrival to
+                             port 1 follows in the same cycle or 1 to 3 cycles later (``_0`` to
+                             ``_3``), or in the same cycle with 20 one-cell packets in queue 1
+                             (``_higher``). Queue 0 still holds 180 eligible cells, so the
+                             second arrival must push out one more packet of queue 0 (victim
+                             0/0), and 21 cells of queue 0 and none of queue 1 are evicted.
 ``reset_apb_in_reset``       ``rst_n`` low for 3 to 6 cycles while an APB master that is not reset
                              with the block writes ``IRQ_ENABLE`` with its access phase one or two
                              cycles before ``rst_n`` rises, and holds the write until
@@ -333,7 +354,8 @@ Targets
 -------
 
 The runs of ``dv/tests/targets.tsv`` measure the requirements' targets and
-print one ``TARGET`` line each. A missed target is reported, not failed. A
+print one ``TARGET`` line each. A missed target is reported, not failed,
+except target 3, whose runs fail when the figure is above 0.5 %. A
 figure whose set-up did not hold, for example a buffer that never filled, is
 void. Its line reads ``missed, void:`` with the reason, and the run fails. A
 short run of each target is also in ``make test``.
@@ -369,17 +391,17 @@ Priority inversions (target 3)  The three-class stress mix (``target_stress_mix`
                                 phases of equal length (equal loads, two tied victim ports fed
                                 by the other six, half of the traffic to port 0, Zipfian). The
                                 run fails unless most measured arrivals meet a full buffer. The
-                                figure is the model's inversions (a push-out whose victim port
-                                or class differs from exact LQD without window limits) over
+                                figure is the model's priority inversions (evicted packets,
+                                named or covered beyond a window, that exact LQD on the same
+                                state would not evict, as the specification defines them) over
                                 push-out verdicts, 100,000 cycles at 1,024 cells in
                                 ``make test`` and 1,000,000 at 65,536 cells in ``make targets``
-                                (``target_stress_mix_full``). The run also prints evictions that
-                                a straddler's surplus, free at once in the exact policy, would
-                                have avoided, and policy drops that the exact policy would push
-                                out, each over push-out verdicts, with the share of
-                                beyond-window decisions and the decisions per cycle. The older
-                                mix ``target_inversions`` (classes 0, 3 and 7 on skewed and
-                                Zipfian ports) stays in both lists.
+                                (``target_stress_mix_full``). The run also prints the evicted
+                                packets, the victim deviations, surplus evictions and deviating
+                                drops over push-out verdicts, the share of beyond-window
+                                decisions and the decisions per cycle. The older mix
+                                ``target_inversions`` (classes 0, 3 and 7 on skewed and Zipfian
+                                ports) stays in both lists and is measured the same way.
 Verdict latency (target 4)      Checked on every verdict of every run.
 Throughput (target 5)           Cells delivered by the block over one offered trace, against the
                                 ideal model on the same trace. The difference either way must be
@@ -769,6 +791,23 @@ Run                            Result      Note
                                            rise.
 ``reset_one_cycle``            Passes      Seeds 1 to 3, with 0 to 25 cells free and 2 to
                                            22 claimed packets unevicted at the resets.
+``claim_beyond_wrap_33000``    Passes      A is 33,001 commits older than the claim beyond
+                                           the window. A's event came 73 cycles after the
+                                           claim's verdict.
+``claim_beyond_wrap_66000``    Passes      A is 66,003 commits older than the claim. A's
+                                           event came within 87 cycles of the claim's
+                                           verdict.
+``offer_after_beyond_0`` to    Fail        The second arrival is dropped (``DROP_POLICY``),
+``offer_after_beyond_3``                   decided 0 to 3 cycles after the first, and 20
+                                           cells of queue 0 are evicted.
+``offer_after_beyond_higher``  Fails       The second arrival takes one packet of queue 1
+                                           (victim 0/1).
+``target_stress_mix_short``    Fails       Priority inversions 1.31 % of 4,667 push-outs
+                                           (61 of 12,287 evicted packets), against 0.5 %.
+                                           Victim deviations 0, surplus evictions 6,
+                                           deviating drops 497.
+``target_inversions_short``    Fails       Priority inversions 1.10 % of 545 push-outs (6
+                                           of 1,494 evicted packets), against 0.5 %.
 ============================== =========== ==================================================
 
 Known weaknesses
