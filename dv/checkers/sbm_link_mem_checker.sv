@@ -403,6 +403,10 @@ module sbm_link_walk_checker #(
     input logic              load_done,
     input logic              passed,
     input logic [      15:0] newer_count,
+    input logic [      15:0] newer_reg,
+    input logic [      15:0] seq_reg,
+    input logic [34+4*CELL_W-1:0] loaded,
+    input logic              snoop_hit,
     input logic [      15:0] commit_seq,
     input logic [      15:0] splice_seq,
     input logic              more_after,
@@ -411,6 +415,7 @@ module sbm_link_walk_checker #(
     input logic [CELL_W-1:0] load_addr_reg,
     input logic [CELL_W-1:0] head_cell,
     input logic [CELL_W-1:0] tail_cell,
+    input logic [CELL_W-1:0] snoop_old_tail,
     input logic              run_valid,
     input logic              run_ready,
     input logic [CELL_W+1:0] run,
@@ -444,6 +449,16 @@ module sbm_link_walk_checker #(
   a_named_place :
   assert property (waiting && settled && !search_reg |->
       (load_addr == tail_cell) == (newer_count == '0));
+
+  // A search samples P and the tail in its settle cycle, both before that
+  // cycle's splice. Each record it passes then carries the commit number
+  // S + newer_reg - 1, the first being the sampled tail with P - 1, and a
+  // splice in the settle cycle lands above the tail it sampled.
+  a_search_from_tail :
+  assert property (load_done && search_reg && !passed |->
+      loaded[$bits(loaded)-1-:16] == 16'(seq_reg + newer_reg - 16'd1));
+  a_settle_splice_above :
+  assert property (waiting && settled && snoop_hit |-> snoop_old_tail == tail_cell);
 
   // a search never passes the head, so it ends inside its queue
   a_search_finds :

@@ -213,13 +213,22 @@ module tb_link_mem;
   logic [3:0]      walker_held;
   logic [3:0][3:0] walker_state;
   logic [3:0][5:0] walker_queue;
+  logic [3:0] walker_settle_splice;
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_walker
     assign walker_busy[lane]  = dut.g_walk[lane].u_walk.busy;
     assign walker_held[lane]  = dut.g_walk[lane].u_walk.detach_busy;
     assign walker_state[lane] = dut.g_walk[lane].u_walk.state_reg;
     assign walker_queue[lane] = dut.g_walk[lane].u_walk.queue_reg;
+    assign walker_settle_splice[lane] = dut.g_walk[lane].u_walk.waiting &&
+        dut.g_walk[lane].u_walk.settled && dut.g_walk[lane].u_walk.search_reg &&
+        dut.g_walk[lane].u_walk.snoop_hit;
   end
+
+  // searches whose settle cycle carries a splice of their queue
+  int settle_splices = 0;
+
+  always @(posedge clk) if (rst_n) settle_splices += $countones(walker_settle_splice);
 
   // results
   longint cycle = 0;
@@ -1389,6 +1398,30 @@ module tb_link_mem;
     expected = '{ids[0], ids[1]};
     check(queue_is(35, expected), "claim on a packet committed but not spliced");
     drain();
+
+    // a search settles in the cycle of a splice on its queue, with S at or
+    // one below the commits sent, at several claim offsets
+    begin
+      int meetings;
+      meetings = settle_splices;
+      for (int back = 0; back < 2; back++) begin
+        for (int offset = 0; offset < 8; offset++) begin
+          ids.delete();
+          for (int i = 0; i < 3; i++) send(30, 1);
+          for (int i = 0; i < 400 && pipe_todo[0].size() != 0; i++) step(1);
+          step(offset);
+          claim_now(30, 0, 1, back);
+          if (back == 0) send(30, 1);
+          settle(2000);
+          expected = (back == 0) ? '{ids[0], ids[1], ids[3]} : '{ids[0], ids[2]};
+          check(queue_is(30, expected), $sformatf("back %0d, offset %0d: search beside a splice",
+                                                   back, offset));
+          drain();
+        end
+      end
+      check(settle_splices > meetings, "no search settled beside a splice of its queue");
+      $display("searches settled beside a splice: %0d", settle_splices - meetings);
+    end
 
     // a walk meets the start of its queue's head in one cycle
     for (int shape = 0; shape < 3; shape++) begin
