@@ -541,6 +541,11 @@ modulo 2^16 is above 65,496. The queue is therefore settled exactly when
 ``P - S <= C - S`` modulo 2^16, and ``P - S`` is then the number of packets
 spliced above the claim. A search passes exactly that many records from the tail, and the
 newest named packet is exactly that many below the tail.
+The walker reads ``P`` and the tail registers of its queue in the same cycle,
+both before any splice of that cycle, so a packet spliced in the check cycle
+lands above the sampled tail and is neither counted nor passed. The walk
+checker's ``a_search_from_tail`` and ``a_settle_splice_above`` check this
+pairing, and the SVA twin's ``a_evict_newest`` checks the packet it leads to.
 
 A walk takes its command in one cycle and checks its queue in the next. When
 the record it starts from is in the head or tail registers, the first run

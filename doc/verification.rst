@@ -485,7 +485,9 @@ Testbench            What it checks
                      just-freed cells, resets. A packet stays at the bottom of its queue
                      while 32,784 newer ones commit and are evicted by name, and a claim
                      with only beyond cells and three newer packets above it must take
-                     it. The claims' ``S`` never falls on a queue.
+                     it. The claims' ``S`` never falls on a queue. Searches with ``S`` at
+                     or one below the commits sent settle in the cycle of a splice on their
+                     queue, and the case fails unless one such settle cycle was reached.
 ``tb_dequeue``       Dequeue ports against stand-ins of occupancy and link memory: start timing,
                      beats, reads, frees after ``READ_LATENCY``.
 ``tb_csr``           Registers, strobes, PSLVERR rules, counters, irq, against a register model.
@@ -523,7 +525,10 @@ Checker                            Main properties
                                    apart from starts and head advances, at most 40 commits
                                    counted and not spliced under a walk, the newest named
                                    packet at the tail exactly when nothing was spliced above
-                                   the claim, no search passing the head.
+                                   the claim, no search passing the head, each record a
+                                   search passes numbered ``S + newer_reg - 1`` from the tail
+                                   sampled with ``P``, a splice in the settle cycle placed
+                                   above that tail.
 ``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, walks issued only
                                    from the four oldest records and each class once, a class
                                    never issued while an older record's class of its queue
@@ -543,10 +548,10 @@ Checker                            Main properties
 Assertion probes 
 ~~~~~~~~~~~~~~~~
 
-The assertions of the dispatcher window, the successor-read turn and the
-free port's pop hold were probed outside CI. Each probe applied one one-line
-fault to a copy of the RTL and ran one test on the copy with seed 1 (37
-faults in all). The faults are deliberate test bugs and never enter the
+The assertions of the dispatcher window, the successor-read turn, the free
+port's pop hold and the walk's sample of ``P`` and the tail were probed
+outside CI. Each probe applied one one-line fault to a copy of the RTL and
+ran one test on the copy with seed 1 (40 faults in all). The faults are deliberate test bugs and never enter the
 product. The unchanged design passed every test used. The results are listed
 below; "first" means no other check fired earlier.
 
@@ -570,6 +575,9 @@ Assertion                   Fault in the copy                                Tes
 ``a_start_settled``         walk starts before its records settle            ``lanes_random``            first, cycle 8746
 ``a_interior_entry``        interior entry taken without its grant           ``lanes_random``            first, cycle 245
 ``a_event_alone``           packet event raised on a run's last cell         ``lanes_random``            first, cycle 275
+``a_search_from_tail``      search passes one record more than ``P - S``     ``unit_link_mem``           first, cycle 661
+``a_settle_splice_above``   walk's tail view taken after the cycle's splice  ``unit_link_mem``           with ``a_named_place``, cycle 304
+``a_evict_newest``          walk's ``P`` view taken after the cycle's splice ``tb_link_mem`` with twin   after ``a_named_place``, 911
 ``a_first_taken``           pop hold read at the wrong bank (two faults)     ``unit_free_cells``         first, cycles 156 and 988
 ``a_merge_progress``        source pointer wraps one early                   ``unit_free_cells``         after ``a_first_taken``, 14217
 ``a_succ_turns``            turn flag never set, rotation inverted, wrong    ``lanes_random``,           not fired
