@@ -138,77 +138,116 @@ Item                 Value
 Clock                ``core_clk`` on ``clk``, period 2500 ps
 Input delay          500 ps maximum, 50 ps minimum, every input but ``clk``
 Output delay         500 ps maximum, 50 ps minimum, every output
-Reset                ``rst_n`` is a false path before placement, because its net
-                     is not buffered yet
 Corner               Slow (SS) Liberty of the ASAP7 RVT standard cells, NLDM
 Macros               Liberty views of the three macros above (``fakeram7_256x32``
                      is not used at full size)
 Cells not used       ``*x1p*_ASAP7*``, ``*xp*_ASAP7*``, ``SDF*``, ``ICG*``
 ==================== ============================================================
 
+Reset input
+-----------
+
+``rst_n`` is timed like every other input, with the same input delays, and
+reaches the registers of each unit without a register stage. The table gives
+the worst slack of the paths that start at ``rst_n`` in each unit, beside the
+unit's worst slack, from one run of ``make synth`` on the present RTL with
+the constraints above (``make synth-unit-UNIT`` gives the same for one unit).
+The run writes these paths to ``build/synth/UNIT/reset.rpt``, the worst in
+full, and ``build/synth/UNIT/reset_endpoints.rpt``, and
+``build/synth/summary.rpt`` lists the worst of each unit. Timing is with ideal clocks and wire loads by fan-out, as in the
+results below, so the reset net is a buffer tree built by synthesis and not
+yet by the router.
+
+============== ============ ================ ============ ================================================
+Unit           Worst slack  Worst slack from Endpoints    End of the worst path from ``rst_n``
+               (ps)         ``rst_n`` (ps)   from
+                                             ``rst_n``
+============== ============ ================ ============ ================================================
+``occupancy``  -673         1,095            18,497       ``g_windows.g_queue[18].batch_below_reg[17]``
+``admit``      -11,491      1,742            247          ``report_reg[2]``
+``link_mem``   -406         1,026            3,222        ``u_queues.u_records.g_bank[11]``
+                                                          ``.u_detach_arbiter.above_reg[22]``
+``free_cells`` -24          1,004            3,104        ``g_bank[11].u_bank.list_count_reg[4]``
+``addr_tree``  431          1,225            493          ``g_pipe[3].u_pipe.beat_length_reg[1]``
+``dequeue``    927          1,197            2,000        ``g_port[7].port_unit.current_cell_reg[2]``
+``pushout``    136          1,422            244          ``served_reg[1]``
+``csr``        158          956              335          ``s_apb_prdata[3]`` (port)
+``stats``      311          1,062            6,236        ``read_data_reg[20]``
+============== ============ ================ ============ ================================================
+
+No path from ``rst_n`` misses the clock, so the reset is not registered and
+adds no latency. The worst of them, in ``csr``, runs from the port through
+the reset gate of the read data to port ``s_apb_prdata`` and is timed
+against both port budgets. In ``sbm_top`` ``rst_n`` also gates
+``s_desc_ready`` and ``s_deq_ready``, one AND gate from port to port, which
+no unit run times.
+
 Results
 -------
 
 All figures below were produced by one run of ``make synth`` with
 ``SYNTH_THREADS=2``, the nine units one after the other, and with the address
-space of each run capped at 14,000 MB. Slack is timed with ideal clocks and
-wire loads by fan-out, before any repair. The synthesis tool's own estimate of
-the layout (wires, clock tree, port buffers) is given after the table. Peak
-memory and run time depend on the thread count and on the other work of the
-machine.
+space of each run capped at 14,000 MB. It is the run of the table under Reset
+input. Slack is timed with ideal clocks and wire loads by fan-out, before any
+repair. The synthesis tool's own estimate of the layout (wires, clock tree,
+port buffers) is given after the table. Peak memory and run time depend on
+the thread count and on the other work of the machine.
 
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 Unit            Worst slack  Total negative   Failing    Cells      Registers Area (um2)    Macros    Peak     Run time
                 (ps)         slack (ps)       endpoints                                               memory   (s)
                                                                                                       (MB)
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
-``occupancy``   -745         -2,359,141       13,357     875,402    88,325    109,112       0         2,568    195
-``admit``       -10,587      -41,360,510      4,895      716,620    3,467     81,120        0         3,769    351
-``link_mem``    -604         -8,772,938       28,051     360,644    41,378    586,207       160       2,560    124
-``free_cells``  -15          -18              2          31,751     4,463     17,454        48        240      13
-``addr_tree``   446          0                0          15,222     3,885     2,216         0         118      2
-``dequeue``     861          0                0          14,702     3,584     2,144         0         141      3
-``pushout``     92           0                0          118,298    21,452    17,163        0         492      27
-``csr``         296          0                0          2,027      300       276           0         83       1
-``stats``       317          0                0          34,047     6,236     4,198         0         173      4
+``occupancy``   -673         -2,070,454       11,519     874,921    88,325    108,932       0         2,566    167
+``admit``       -11,491      -44,994,358      4,897      710,304    3,467     80,160        0         4,198    342
+``link_mem``    -406         -1,306,765       11,688     415,486    41,376    593,496       160       2,028    105
+``free_cells``  -24          -56              6          32,631     4,484     17,507        48        250      11
+``addr_tree``   431          0                0          15,204     3,885     2,215         0         122      2
+``dequeue``     927          0                0          14,679     3,584     2,145         0         141      2
+``pushout``     136          0                0          119,588    21,452    17,246        0         474      19
+``csr``         158          0                0          2,003      301       275           0         82       1
+``stats``       311          0                0          32,952     6,236     4,172         0         162      3
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 
-The nine units hold 2,168,713 cells, 173,090 of them registers, and
-819,891 um2, of which 549,826 um2 are the 208 macros and 270,065 um2
+The nine units hold 2,217,768 cells, 173,110 of them registers, and
+826,148 um2, of which 549,826 um2 are the 208 macros and 276,322 um2
 standard cells. Without the 32 unread run macros of ``link_mem`` (3,354 um2
-each) the block holds 176 macros in 442,503 um2. The run took 720 s of
+each) the block holds 176 macros in 442,503 um2. The run took 651 s of
 wall time over the nine units.
 
-Against the figures that this run replaces, only ``free_cells`` has changed,
-after the pop hold was added to it. Its worst slack went from -130 ps to
--15 ps, with 148 more cells and 36 more registers. The other eight units gave
-the same slack, cells, registers and area as before, ``link_mem``, ``pushout``
-and ``csr`` as in their last runs after their changes.
+Before this run the constraints declared ``rst_n`` a false path. A run of
+``make synth`` on the same RTL with the false path put back
+(``SYNTH_SDC`` pointing at a copy of the old constraints) shows what timing
+``rst_n`` changed. The paths from ``rst_n`` are not among the worst in any
+unit, but the synthesis tool maps the other paths differently once they are
+timed. The ready list path of ``free_cells``, from port ``tr_alloc_queue``
+through the allocator to ``ready_count_reg`` (34 levels), now misses the
+clock by 24 ps, and ``admit`` misses it by 904 ps more.
 
-After this run the link memory was changed to apply the unlinks of walkers
-on different queues and record banks in one cycle. ``make
-synth-unit-link_mem`` then gave -639 ps worst slack (total -3,731,481 ps),
-419,144 cells, 41,376 registers and 593,784 um2. Its worst path runs from the
-queue number of walk 0 through the unlink grant, which compares the queues
-and predecessor banks of the four walkers, and the head and tail update of
-that queue, into the write queue of record bank 15 (53 levels).
+============== ======================== ==================
+Unit           Worst slack, ``rst_n``   Worst slack,
+               a false path (ps)        ``rst_n`` timed
+                                        (ps)
+============== ======================== ==================
+``occupancy``  -745                     -673
+``admit``      -10,587                  -11,491
+``link_mem``   -639                     -406
+``free_cells`` 19                       -24
+``addr_tree``  446                      431
+``dequeue``    861                      927
+``pushout``    92                       136
+``csr``        163                      158
+``stats``      317                      311
+============== ======================== ==================
 
-The free-cell manager was also changed after this run. The chunk count of
-each bank and the head and count of the ready list are selected from
-precomputed values by an AND-OR, and the cells of each merged run are
-registered before the credit sum. ``make synth-unit-free_cells`` then gave
-+19 ps worst slack with no failing endpoint, 32,417 cells, 4,484 registers
-and 17,490 um2. Its worst path runs from port ``tr_alloc_queue`` through the
-allocator to port ``fc_alloc_grant`` (32 levels), timed against both port
-budgets. The pop hold path into ``list_count_reg`` meets the clock by
-489 ps, and the worst path between registers, from the read pointer of a
-free buffer through the pop hold to ``in_flight_reg``, by 190 ps.
+With the false path, every unit but ``csr`` gave the slack of its last run
+before (for ``link_mem`` and ``free_cells`` their runs after their last
+changes). ``csr`` gave 296 ps before its APB transfer was sampled by a
+register of its own, and 163 ps after. Its worst path still runs from port
+``s_apb_paddr`` to ``resv_total_next_reg`` (37 levels).
 
-The table above, the totals and the path tables below keep the figures of
-the ``make synth`` run.
-
-The tool's layout estimate misses the clock only in ``admit``, by 9,391 ps.
-It puts the other units between 7 ps (``pushout``) and 1,051 ps
+The tool's layout estimate misses the clock only in ``admit``, by 10,038 ps.
+It puts the other units between 17 ps (``pushout``) and 981 ps
 (``dequeue``) inside the clock, also those whose timed slack above is
 negative. The timed slack is the one used here.
 
@@ -216,7 +255,10 @@ Worst paths by unit
 -------------------
 
 The table gives the worst path of each unit, and of each further group of
-failing endpoints, from the same ``make synth`` run. The number of logic
+failing endpoints, from the ``make synth`` run before ``rst_n`` was timed, on
+the RTL of the present run but for ``csr``. In the present run the worst path
+of each unit runs through the same logic, with the slack of the table under
+Results, and ``free_cells`` fails on its ready list path. The number of logic
 levels counts the cells after the launching register or port, buffers
 included. A start or end without a hierarchical name is a register at the
 unit's own level or, where marked, a port of the unit. Levels are counted on
@@ -349,9 +391,10 @@ Timing is not met
 -----------------
 
 The clock of 2,500 ps is missed in four units, and by far only on the
-decision loop. The changes below would pipeline the failing paths.
+decision loop. The changes below would pipeline the failing paths. Slacks are
+those of the present run, and levels those of the path table above.
 
-``admit``, the decision loop (-10,587 ps)
+``admit``, the decision loop (-11,491 ps)
    The path enters at the window cell counts of ``occupancy`` and runs through
    the four decisions of a cycle, which are chained, to the queue and port
    lengths that ``admit`` returns to ``occupancy`` and to ``free_reg``, in 252
@@ -364,7 +407,7 @@ decision loop. The changes below would pipeline the failing paths.
    paths from the pop counts below), so the whole path is longer than either
    unit shows.
 
-``occupancy``, tracked lists (-745 ps) and named batches (-598 ps)
+``occupancy``, tracked lists (-673 ps) and named batches (-524 ps)
    A commit's queue number is compared with every queue, and the matching
    queue adds the commit's cells to its tracked sum, less the popped and
    started cells, in the same cycle (``track_sum_reg``). Registering the
@@ -373,13 +416,13 @@ decision loop. The changes below would pipeline the failing paths.
    take the reported claims off the oldest batches in a chain over all
    batches and then compact them (``batch_count_reg``). A per-queue count of
    reports registered a cycle ahead would start that chain from a register.
-   The paths from the pop counts (-443 ps) start at the end of the decision
+   The paths from the pop counts (-395 ps) start at the end of the decision
    loop in ``admit``, so they are part of the loop's path in the block and
-   are mended with it. The paths from the start classes (-406 ps) are timed
+   are mended with it. The paths from the start classes (-453 ps) are timed
    against the 500 ps port budget and pass the start grant before the batch
    update.
 
-``link_mem``, unlink of an evicted span (-604 ps)
+``link_mem``, unlink of an evicted span (-406 ps)
    The path starts at a walk's queue number and ends at the write queue of a
    record bank or at a head record, which is the unlink of an evicted span.
    The queue number selects that queue's tail cell for the walk's unlink
@@ -390,28 +433,26 @@ decision loop. The changes below would pipeline the failing paths.
    head and tail it reads, one cycle before the update, would cut the path
    between the read and the write. Since a walk starts from the head or tail
    registers in its queue check, the walks' own paths from the queue number
-   through those registers miss too (-566 ps, against -68 ps before).
+   through those registers miss too (-217 ps).
 
-``free_cells``, pop hold (-15 ps)
-   The bank of the run at the head of a free buffer holds back the pop of
-   that bank, and the pop read changes the chunk count of the bank in the
-   same cycle (31 levels, two endpoints). Closed after the run by selecting
-   the new count from precomputed values, which takes the count's adder
-   off the path.
+``free_cells``, ready list (-24 ps)
+   Port ``tr_alloc_queue`` enters the allocator, whose ``pops_taken`` selects
+   the new head and count of the ready list (``ready_head_reg``,
+   ``ready_count_reg``, 34 levels, six endpoints). The path is timed against
+   the 500 ps port budget. In the block its queue number comes from the read
+   multiplexer of the request FIFO in ``addr_tree``, and the path meets the
+   clock if that takes less than 476 ps. It met the clock by 33 ps while
+   ``rst_n`` was a false path. The pop hold path, which missed by 15 ps
+   before the new chunk count was selected from precomputed values, meets
+   the clock.
 
 ``csr`` met the clock once the compare of a reservation write with the buffer
-size moved to the access cycle, from the sum registered in the setup cycle
-(-24 ps before, +296 ps after). The tracked lists and named batches of
+size moved to the completing cycle, from the sum registered the cycle before
+(-24 ps before, +296 ps after, 158 ps in the present run). The tracked lists and named batches of
 ``occupancy`` were pipelined in a trial: its register paths then met the clock
 or missed by 91 ps, but the unit's worst slack fell to -823 ps, with twice
 the failing endpoints on the paths from the decision's pop counts, so the
 change was not kept.
-
-The ready list of ``free_cells``, the unit's worst path in the previous full
-run at -130 ps, meets the clock by 33 ps in this one. It is still timed
-against the 500 ps port budget. In the block its queue number comes from the
-read multiplexer of the request FIFO in ``addr_tree``, and the path meets the
-clock if that takes less than 533 ps.
 
 The decision loop alone
 -----------------------

@@ -15,6 +15,3 @@ set_input_delay -clock core_clk -min $input_delay_min $data_inputs
 set_output_delay -clock core_clk -max $output_delay_max [all_outputs]
 set_output_delay -clock core_clk -min $output_delay_min [all_outputs]
 
-# The reset net is not buffered before placement, so its paths are left out here and
-# timed by the router once the tree is built.
-set_false_path -from [get_ports rst_n]

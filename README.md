@@ -122,10 +122,11 @@ installs missing packages and calls the test command.
 | Fragmentation overhead | skewed 0.0 % of 22,176 arrivals and uniform 0.0 % of 6,848, over 60 bursts at 1,024 cells with 99.5 % and 96.2 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
 | Throughput against the ideal model, full size | 0.86 % short of the ideal model over 1,000,000 cycles at 65,536 cells (1,137,278 cells delivered against 1,147,158; target within 1 % either way), run before unlinks were applied several a cycle | `make targets` (`target_throughput_full`) |
 | Fragmentation overhead, full size | uniform 0.0000 % of 164,912 arrivals (target 0.5 %), skewed 0.0000 % of 308,812 and Zipfian 0.0000 % of 186,212 (target 0.2 %), each over 3,000 bursts at 65,536 cells with 53.1 %, 82.4 % and 63.8 % of arrivals meeting a full buffer, run before unlinks were applied several a cycle | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
-| Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -639 ps `link_mem`. The other six units meet the clock, `free_cells` by 19 ps | `make synth`; `link_mem` and `free_cells` again after their changes by `make synth-unit-link_mem` and `make synth-unit-free_cells` |
+| Worst setup slack at 400 MHz, full size, by unit | -11,491 ps in the decision loop (`admit`), -673 ps `occupancy`, -406 ps `link_mem`, -24 ps `free_cells`. The other five units meet the clock, `pushout` by 136 ps | `make synth` |
+| Worst setup slack of paths from `rst_n`, full size | 956 ps (`csr`) to 1,742 ps (`admit`), no failing path, so the reset is not registered | `make synth` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 (the chained loop of the present RTL) | `make synth-loop` |
 | Committed-prefix decision rule, C model | Over 1,000,000 cycles at 65,536 cells: 1.68 decisions per cycle and ingress ready 100 % with 129-byte arrivals all pushing out, 2.98 decisions per cycle at 64-byte line rate with equal ports, tied victim ports and one hot victim queue, 0.006 % inversions on the model's stress mix, every verdict within 8 cycles and every decision equal to a serial reference. Not yet in the RTL (doc/decision_loop.rst) | `make loop-model LOOP_CYCLES=1000000` |
-| Cells, registers, area, full size | 2,168,713 cells, 173,090 registers, 819,891 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
+| Cells, registers, area, full size | 2,217,768 cells, 173,110 registers, 826,148 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle, eight grants in every cycle of a measured window, sixteen cells freed in one cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 55 rows of the tested units: killed or proved equivalent, two waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
@@ -148,7 +149,7 @@ machine's memory.
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy` and `link_mem` by 745 and 639 ps (doc/synthesis.rst). In the DT build `admit` misses by 2,061 ps, on the paths from the dequeue starts to the corrected port lengths (`make synth-unit-admit SYNTH_PARAMETERS_admit="NUM_CELLS=65536 PUSHOUT=0 READ_LATENCY=4"`), so its plain chain does not meet the clock either. A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The committed-prefix loop that replaces it has its rule and a cycle-level C model (doc/decision_loop.rst, `make loop-model`), reviewed (CP-1 to CP-8), but no RTL in the block (design review DR-8, DR-11, DR-20). |
+| Timing at 400 MHz missed by 11.5 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 11,491 ps, and `occupancy`, `link_mem` and `free_cells` by 673, 406 and 24 ps (doc/synthesis.rst). With `rst_n` declared a false path, the same RTL missed by 10,587, 745 and 639 ps and `free_cells` met the clock. In the DT build `admit` misses by 1,949 ps (2,061 ps with the false path), on the paths from the queue lengths to the corrected port lengths (`make synth-unit-admit SYNTH_PARAMETERS_admit="NUM_CELLS=65536 PUSHOUT=0 READ_LATENCY=4"`), so its plain chain does not meet the clock either. A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The committed-prefix loop that replaces it has its rule and a cycle-level C model (doc/decision_loop.rst, `make loop-model`), reviewed (CP-1 to CP-8), but no RTL in the block (design review DR-8, DR-11, DR-20). |
 | Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
