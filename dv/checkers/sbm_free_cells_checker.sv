@@ -127,7 +127,7 @@ module sbm_free_cells_checker #(
     // a source held back for a long time means unfair arbitration
     a_free_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
-        free_valid[source] && init_done |-> ##[0:64] free_ready[source] || !rst_n);
+        free_valid[source] && init_done |-> ##[0:64] (free_ready[source] || !rst_n));
 
     // A run that ranks first is taken when it was already in its buffer two cycles before,
     // which is when the pops of its bank were held back. Every run ranks first within
@@ -142,7 +142,7 @@ module sbm_free_cells_checker #(
 
     a_merge_progress :
     assert property (@(posedge clk) disable iff (!rst_n)
-        !buffer_empty[source] |-> ##[0:FREE_PORT_BOUND] merge_take[source] || !rst_n);
+        !buffer_empty[source] |-> ##[0:FREE_PORT_BOUND] (merge_take[source] || !rst_n));
 
     a_merge_buffered :
     assert property (@(posedge clk) disable iff (!rst_n) merge_take[source] |-> !buffer_empty[source]);

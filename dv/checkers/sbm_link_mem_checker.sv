@@ -150,9 +150,9 @@ module sbm_link_mem_checker #(
     a_succ_turns :
     assert property (succ_pending[lane] |-> succ_turns[lane] < SUCC_TURNS);
     a_succ_unlink_bound :
-    assert property (walk_succ_read[lane] |-> ##[0:UNLINK_BOUND] lm_walk_done[lane] || !rst_n);
+    assert property (walk_succ_read[lane] |-> ##[0:UNLINK_BOUND] (lm_walk_done[lane] || !rst_n));
     a_register_unlink_bound :
-    assert property (walk_unlink_request[lane] |-> ##[0:UNLINK_BOUND] lm_walk_done[lane] || !rst_n);
+    assert property (walk_unlink_request[lane] |-> ##[0:UNLINK_BOUND] (lm_walk_done[lane] || !rst_n));
   end
 
   for (genvar port = 0; port < 8; port++) begin : g_port
@@ -163,7 +163,7 @@ module sbm_link_mem_checker #(
     ));
     // a bank serves its sixteen clients in rotating order
     a_read_granted :
-    assert property (dq_read_valid[port] |-> ##[0:15] lm_read_ready[port] || !rst_n);
+    assert property (dq_read_valid[port] |-> ##[0:15] (lm_read_ready[port] || !rst_n));
   end
 
   // a packet is spliced within the splice bound of its last beat, tickets in order
@@ -293,7 +293,7 @@ module sbm_link_queues_checker #(
     a_request_held :
     assert property (rst_n && detach_request[queue] && !detach_grant[queue] |=> detach_request[queue]);
     a_detach_bound :
-    assert property ($rose(pending_reg[queue]) |-> ##[0:DETACH_BOUND] detach_apply[queue] || !rst_n);
+    assert property ($rose(pending_reg[queue]) |-> ##[0:DETACH_BOUND] (detach_apply[queue] || !rst_n));
   end
 
   for (genvar port = 0; port < 8; port++) begin : g_grant

@@ -152,7 +152,7 @@ module sbm_top_checker #(
                   START_BEAT_MIN);
       assert property (@(posedge clk) disable iff (!rst_n)
           rst_n && s_deq_valid[port] && s_deq_ready[port] ##1 rst_n [* START_BEAT_MIN - 1] |->
-          ##[1:START_WINDOW+START_BEAT-START_BEAT_MIN+1] m_deq_valid[port] || !rst_n)
+          ##[1:START_WINDOW+START_BEAT-START_BEAT_MIN+1] (m_deq_valid[port] || !rst_n))
       else $error("port %0d response later than %0d cycles after its request", port,
                   START_WINDOW + START_BEAT);
 
