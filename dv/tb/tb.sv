@@ -388,6 +388,7 @@ module tb #(
   int unsigned cell_data[NUM_CELLS];
   cell_read_t reads[$];
   int evicted_cells_of_queue[NUM_QUEUES];
+  int commits_of_queue[NUM_QUEUES];
   int evict_events = 0;
   int last_evict_cycle = -1;
   int first_evict_cycle = -1;
@@ -791,6 +792,7 @@ module tb #(
           pkt.commit_cycle = cycle;
           foreach (pkt.addresses[i]) cell_state[pkt.addresses[i]] = CELL_QUEUED;
           queue_list[pkt.queue].push_back(pkt);
+          commits_of_queue[pkt.queue]++;
         end
       end
     end
@@ -1328,6 +1330,7 @@ module tb #(
   `include "sbm_tb_free_tests.svh"
   `include "sbm_tb_policy_tests.svh"
   `include "sbm_tb_reset_tests.svh"
+  `include "sbm_tb_rate_tests.svh"
 
   initial begin
     s_desc_valid = 0;
@@ -1365,6 +1368,7 @@ module tb #(
     else if (is_free_test(test_name)) run_free_test(test_name);
     else if (is_policy_test(test_name)) run_policy_test(test_name);
     else if (is_reset_test(test_name)) run_reset_test(test_name);
+    else if (is_rate_test(test_name)) run_rate_test(test_name);
     else run_test(test_name);
     model_finish();
     print_statistics();
