@@ -285,6 +285,19 @@ Test                         What it covers
                              fewer than 72 cells free and claimed packets not yet evicted, in
                              three rounds. An APB read set up in the first cycle with ``rst_n``
                              high must complete with no wait state. Seeds 1 to 3.
+``rate_ingress_jumbo``       A 9,216-byte descriptor on every pipe in every cycle, random
+                             ports and classes, no dequeue. Addresses a cycle per pipe while
+                             cells are free (see Rates). Both builds.
+``rate_ingress_64``,         Descriptors of 64 or 129 bytes at each pipe's 200 Gb/s on an
+``rate_ingress_129``         empty buffer, every committed packet requested at once. Decisions
+                             a cycle against the offer and descriptor ready (see Rates). Both
+                             builds, and the 64-byte run also at ``READ_LATENCY`` 15.
+``rate_dequeue_64``,         Every port backlogged with 64-byte or 129-byte packets and
+``rate_dequeue_129``         requested whenever it is ready. Packets a cycle per port (see
+                             Rates). Both builds, and the 64-byte run also at
+                             ``READ_LATENCY`` 15. In ``rate_dequeue_64_one_class`` all packets
+                             of a port are in one class, so that every start advances the head
+                             of one queue.
 ============================ ===================================================================
 
 Every reset test also counts, per reset, the cycles with ``rst_n`` low in
@@ -292,6 +305,46 @@ which a ready output is high and the cycles after the first reset edge in
 which a valid output is high, and checks that ``s_desc_ready`` and
 ``s_deq_ready`` rise in cycle ``r + NUM_CELLS / 64 + 1``, where ``r`` is the
 first cycle with ``rst_n`` high.
+
+Rates
+-----
+
+The rate tests load one side of the block at its line rate, at 16,384
+cells, with every write and dequeue beat accepted in the cycle it is valid.
+The scoreboard and the model check every verdict, address, response and
+byte throughout, so a run is not a rate measurement alone. A window is
+counted at the rising edges after start-up, and each figure is printed as a
+``RATIO`` line. A failing check names the test first (for example
+``rate_ingress_64: ...``).
+
+A pipe's 200 Gb/s counts 20 bytes of preamble and gap a packet, so a pipe is
+offered a 64-byte descriptor every 1.344 cycles on average and a 129-byte
+descriptor every 2.384. The offer is made by a credit of 62.5 bytes a cycle,
+not drawn at random, and an offer that the pipe cannot present at once waits
+in the source. A port's 100 Gb/s gives 0.372 one-cell and 0.210 two-cell
+packets a cycle.
+
+============================== ====================================== ==================================
+Run                            Window                                 Passes when
+============================== ====================================== ==================================
+``rate_ingress_jumbo``         1,200 cycles, from 144 cycles after    Every pipe takes at least 1.99
+                               the last pipe's first address beat.    addresses a cycle (2.00 required).
+                               At its end the model must still hold   The run fails if any verdict is not
+                               72 free cells.                         ``ADMIT``.
+``rate_ingress_64``,           6,000 cycles, from 200 cycles after    The descriptors taken in the window
+``rate_ingress_129``           the sweep. Random ports and classes.   reach those offered in it less two
+                               Each committed packet is requested     a pipe (2.976 and 1.678 a cycle
+                               on its port, presented two cycles      offered), and ``s_desc_ready`` is
+                               after its last address behind the      high in at least 99.9 % of cycles.
+                               port's earlier requests.
+                                                                      Any verdict other than ``ADMIT``
+                                                                      fails the run.
+``rate_dequeue_64``,           2,500 cycles, from 64 cycles after     Every port carries at least 0.372
+``rate_dequeue_129``,          the first request. Three quarters of   (64 bytes) or 0.210 (129 bytes)
+``rate_dequeue_64_one_class``  the buffer is filled first. A request  non-empty responses a cycle. A port
+                               is always valid, for a random class    that runs short of packets in the
+                               with more than 8 packets.              window voids and fails the run.
+============================== ====================================== ==================================
 
 Corner cases of the requirements
 --------------------------------
@@ -770,14 +823,27 @@ Run                            Result      Note
                                            address tree, admission, dequeue, free-cell,
                                            push-out and port checkers fire at the edge after
                                            it on transfers that the reset drops.
+``rate_ingress_jumbo``         Fails       Both builds. 1.0000 addresses a cycle on every
+                                           pipe, with 10,952 cells free at the window's end.
+``rate_ingress_64``            Fails       Both builds and ``READ_LATENCY`` 15 in each.
+                                           1.0000 decisions a cycle against 2.9767 offered,
+                                           descriptor ready in 25.00 % of cycles.
+``rate_ingress_129``           Fails       Both builds. 1.0000 decisions a cycle against
+                                           1.6780 offered, descriptor ready in 25.00 % of
+                                           cycles.
+``rate_dequeue_64``            Fails       Both builds and ``READ_LATENCY`` 15 in each.
+                                           0.2000 packets a cycle on every port.
+``rate_dequeue_64_one_class``  Fails       Both builds. 0.2000 packets a cycle on every
+                                           port.
+``rate_dequeue_129``           Fails       Both builds. 0.1668 packets a cycle on every
+                                           port.
 ============================== =========== ==================================================
 
 Known weaknesses
 ----------------
 
-* Some rules of the specification have no check. No run measures the
-  ingress rate with every arrival admitted into free cells, and the
-  testbench does not bound the time from a verdict to the packet's last
+* Some rules of the specification have no check. The testbench does not
+  bound the time from a verdict to the packet's last
   address. It checks that an address is free at its handshake, not in the
   first cycle it is presented, and it compares ``PUSHOUTS``, ``MALFORMED``
   and ``ERR_STATUS[0]`` with the port events only after traffic stops.
