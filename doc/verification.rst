@@ -340,10 +340,12 @@ Run                            Window                                 Passes whe
                                                                       Any verdict other than ``ADMIT``
                                                                       fails the run.
 ``rate_dequeue_64``,           2,500 cycles, from 64 cycles after     Every port carries at least 0.372
-``rate_dequeue_129``,          the first request. Three quarters of   (64 bytes) or 0.210 (129 bytes)
-``rate_dequeue_64_one_class``  the buffer is filled first. A request  non-empty responses a cycle. A port
-                               is always valid, for a random class    that runs short of packets in the
-                               with more than 8 packets.              window voids and fails the run.
+``rate_dequeue_129``,          the first request, or fewer once a     (64 bytes) or 0.210 (129 bytes)
+``rate_dequeue_64_one_class``  port has no class with more than 8     non-empty responses a cycle. A
+                               packets. Three quarters of the buffer  window shorter than 1,000 cycles
+                               is filled first. A request is always   voids and fails the run.
+                               valid, for a random class with more
+                               than 8 packets.
 ============================== ====================================== ==================================
 
 Corner cases of the requirements

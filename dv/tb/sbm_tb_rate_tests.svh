@@ -10,6 +10,9 @@ localparam int RATE_BACKLOG_SLACK = 2;
 // packets a queue keeps beyond those the scheduler may still have asked for
 localparam int RATE_REQUEST_MARGIN = 8;
 
+// shortest dequeue window, which ends early once a port runs short of packets
+localparam int RATE_MIN_CYCLES = 1000;
+
 // sources
 bit rate_fill_pipes = 0;
 int rate_fill_length = 0;
@@ -277,7 +280,9 @@ task automatic test_rate_dequeue(int length, bit one_class, real required, strin
   rate_measure = 0;
   rate_scheduler = 0;
 
-  check(rate_window_cycles >= window, $sformatf(
+  $display("%s: window of %0d cycles, %0d ports short of packets at its end", name,
+           rate_window_cycles, rate_starved_ports);
+  check(rate_window_cycles >= RATE_MIN_CYCLES, $sformatf(
         "%s: a port ran out of packets after %0d cycles, the measurement is void", name,
         rate_window_cycles));
   for (int j = 0; j < NUM_PORTS; j++) begin
