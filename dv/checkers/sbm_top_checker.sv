@@ -42,12 +42,26 @@ module sbm_top_checker #(
   localparam int START_BEAT_MIN = 2 + START_BEAT;
   localparam int START_WINDOW = 2048;
 
-  // readies in every cycle with rst_n low, valids from the cycle after the first reset edge
+  // readies and valids low in every cycle with rst_n low, valids until the readies rise
+  logic swept = 1'b0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) swept <= 1'b0;
+    else if (s_desc_ready != 0 || s_deq_ready != 0) swept <= 1'b1;
+  end
+
   assert property (@(posedge clk) !rst_n |-> s_desc_ready == 0 && s_deq_ready == 0 && !s_apb_pready)
   else $error("ready output high with rst_n low");
   assert property (@(posedge clk)
-      !rst_n ##1 !rst_n |-> m_verdict_valid == 0 && m_wr_valid == 0 && m_deq_valid == 0 && m_evict_valid == 0)
-  else $error("valid output high in reset");
+      !rst_n |-> m_verdict_valid == 0 && m_wr_valid == 0 && m_deq_valid == 0 && m_evict_valid == 0)
+  else $error("valid output high with rst_n low");
+  assert property (@(posedge clk)
+      !rst_n |-> m_verdict_victim_port == 0 && m_verdict_victim_class == 0)
+  else $error("victim fields set with rst_n low");
+  assert property (@(posedge clk)
+      rst_n && !swept && s_desc_ready == 0 && s_deq_ready == 0 |->
+      m_verdict_valid == 0 && m_wr_valid == 0 && m_deq_valid == 0 && m_evict_valid == 0)
+  else $error("valid output high after a reset before the readies rose");
 
   // Properties that look across an edge need rst_n sampled high at the edges in between. After
   // a reset of one cycle rst_n is high again at the next edge, so disable iff alone would check

@@ -336,7 +336,7 @@ task automatic csr_read_then_expect_sticky();
   csr_expect_read(REG_ERR_STATUS, err_shadow, 32'h7, "after repeated reads");
 endtask
 
-// compare the statistics and occupancy registers against the port events
+// compare the statistics and occupancy registers against the port events since the last reset
 task automatic compare_counters(string what);
   int admits[NUM_QUEUES];
   int drops[NUM_QUEUES];
@@ -346,7 +346,7 @@ task automatic compare_counters(string what);
   int free_now;
   foreach (packets[id]) begin
     sbm_packet pkt = packets[id];
-    if (pkt.state == PKT_LOST) continue;
+    if (pkt.state == PKT_LOST || pkt.verdict_cycle <= last_reset_cycle) continue;
     case (pkt.code)
       ADMIT, ADMIT_PUSHOUT: admits[pkt.queue]++;
       DROP_POLICY, DROP_THRESHOLD: drops[pkt.queue]++;

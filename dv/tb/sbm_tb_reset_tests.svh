@@ -1,12 +1,14 @@
 // ports seen around each reset, counted per trial
 bit reset_watch = 0;
-bit reset_low_before = 0;
 int reset_clock = 0;
 int reset_low_cycles = 0;
 int reset_desc_ready_high = 0;
 int reset_deq_ready_high = 0;
 int reset_apb_ready_high = 0;
 int reset_valid_high = 0;
+int reset_status_early = 0;
+int reset_status_late = 0;
+int reset_status_wrong = 0;
 int reset_first_high = -1;
 int reset_desc_rise = -1;
 int reset_deq_rise = -1;
@@ -14,29 +16,41 @@ int reset_first_beats[NUM_PORTS];
 
 // Cycle N is the one that ends at the edge where the testbench's count becomes N, so at the
 // falling edge inside it the count still reads N - 1.
-always @(posedge clk) begin
+always @(posedge clk) begin : reset_monitor
+  bit valid;
+  bit done;
   reset_clock++;
   if (reset_watch) begin
+    valid = m_verdict_valid != 0 || m_wr_valid != 0 || m_deq_valid != 0 || m_evict_valid != 0;
     if (!rst_n) begin
       reset_low_cycles++;
       if (s_desc_ready != 0) reset_desc_ready_high++;
       if (s_deq_ready != 0) reset_deq_ready_high++;
       if (s_apb_pready) reset_apb_ready_high++;
-      if (reset_low_before && (m_verdict_valid != 0 || m_wr_valid != 0 || m_deq_valid != 0 ||
-                               m_evict_valid != 0))
-        reset_valid_high++;
+      if (valid) reset_valid_high++;
       reset_first_high = -1;
       reset_desc_rise = -1;
       reset_deq_rise = -1;
     end else begin
       if (reset_first_high < 0) reset_first_high = reset_clock;
+      if (valid && reset_desc_rise < 0 && reset_deq_rise < 0 && s_desc_ready == 0 &&
+          s_deq_ready == 0)
+        reset_valid_high++;
+
+      // STATUS[0] against the cycle in which the readies must rise
+      if (s_apb_psel && s_apb_penable && s_apb_pready && !s_apb_pwrite &&
+          s_apb_paddr == REG_STATUS) begin
+        done = reset_clock >= reset_first_high + NUM_CELLS / 64 + 1;
+        if (done) reset_status_late++;
+        else reset_status_early++;
+        if (s_apb_prdata[0] != done) reset_status_wrong++;
+      end
       if (reset_desc_rise < 0 && s_desc_ready == 4'hF) reset_desc_rise = reset_clock;
       if (reset_deq_rise < 0 && s_deq_ready == 8'hFF) reset_deq_rise = reset_clock;
       for (int j = 0; j < NUM_PORTS; j++)
         if (m_deq_valid[j] && m_deq_ready[j] && m_deq_first[j]) reset_first_beats[j]++;
     end
   end
-  reset_low_before = !rst_n;
 end
 
 // failures counted over the trials of a test, each checked once at its end
@@ -48,6 +62,7 @@ int reset_bad_apb_cycles = 0;
 int reset_bad_apb_effects = 0;
 int reset_bad_descriptors = 0;
 int reset_bad_requests = 0;
+int reset_bad_status = 0;
 
 function automatic void reset_clear_counts();
   reset_trials = 0;
@@ -58,6 +73,7 @@ function automatic void reset_clear_counts();
   reset_bad_apb_effects = 0;
   reset_bad_descriptors = 0;
   reset_bad_requests = 0;
+  reset_bad_status = 0;
 endfunction
 
 function automatic void reset_start_trial();
@@ -66,6 +82,9 @@ function automatic void reset_start_trial();
   reset_deq_ready_high = 0;
   reset_apb_ready_high = 0;
   reset_valid_high = 0;
+  reset_status_early = 0;
+  reset_status_late = 0;
+  reset_status_wrong = 0;
   for (int j = 0; j < NUM_PORTS; j++) reset_first_beats[j] = 0;
   reset_watch = 1;
   reset_trials++;
@@ -122,7 +141,23 @@ task automatic reset_apb_held(input bit write, input int setup_cycle, input int 
   apb_release = 1;
 endtask
 
-// readies, valids and the sweep of the trial's reset, whose first cycle with rst_n high is r
+// Back-to-back reads of STATUS from gap cycles after the held transfer until one shows the
+// sweep done. Odd and even gaps between trials put a completion in the cycle before the rise.
+task automatic reset_poll_status(int gap);
+  int unsigned value;
+  bit error;
+  wait_cycles(gap);
+  for (int k = 0; k < NUM_CELLS / 64 + 4; k++) begin
+    apb_access(0, REG_STATUS, 0, value, error);
+    if (value[0]) break;
+  end
+
+  // Wait out the edge, so that the bus returns to idle before the next access starts and the
+  // monitor has counted the last read.
+  wait_cycles(1);
+endtask
+
+// readies, valids, STATUS and the sweep of the trial's reset, whose first cycle with rst_n high is r
 task automatic reset_check_trial(string name, int r);
   int rise = r + NUM_CELLS / 64 + 1;
   while (reset_desc_rise < 0 || reset_deq_rise < 0) @(negedge clk);
@@ -135,8 +170,14 @@ task automatic reset_check_trial(string name, int r);
   end
   if (reset_valid_high != 0) begin
     reset_bad_valids++;
-    $display("[%0d] %s trial %0d: a valid output high in %0d cycles after the first reset edge",
+    $display("[%0d] %s trial %0d: a valid output high in %0d cycles from the first with rst_n low until the readies rose",
              cycle, name, reset_trials, reset_valid_high);
+  end
+  if (reset_status_wrong != 0 || reset_status_early == 0 || reset_status_late == 0) begin
+    reset_bad_status++;
+    $display("[%0d] %s trial %0d: STATUS[0] wrong in %0d of %0d reads before cycle %0d and %0d from it",
+             cycle, name, reset_trials, reset_status_wrong, reset_status_early, rise,
+             reset_status_late);
   end
   if (reset_first_high != r || reset_desc_rise != rise || reset_deq_rise != rise) begin
     reset_bad_sweeps++;
@@ -170,8 +211,11 @@ function automatic void reset_report(string name);
   check(reset_bad_readies == 0, $sformatf("%s: a ready output high with rst_n low in %0d of %0d trials",
                                           name, reset_bad_readies, reset_trials));
   check(reset_bad_valids == 0, $sformatf(
-        "%s: a valid output high after the first reset edge in %0d of %0d trials", name,
-        reset_bad_valids, reset_trials));
+        "%s: a valid output high with rst_n low or before the readies rose in %0d of %0d trials",
+        name, reset_bad_valids, reset_trials));
+  check(reset_bad_status == 0, $sformatf(
+        "%s: STATUS[0] off the sweep's end, or not read on both sides of it, in %0d of %0d trials",
+        name, reset_bad_status, reset_trials));
   check(reset_bad_sweeps == 0, $sformatf("%s: readies rose off the sweep's cycle in %0d of %0d trials",
                                          name, reset_bad_sweeps, reset_trials));
   check(reset_bad_apb_cycles == 0, $sformatf(
@@ -208,6 +252,7 @@ task automatic test_reset_apb_in_reset();
         reset_pulse(low_cycle, length);
         reset_apb_held(1, r - offset - 1, REG_IRQ_ENABLE, value, rdata, error, done_cycle);
       join
+      reset_poll_status(reset_trials % 2);
       reset_check_trial(name, r);
       reset_check_write(name, r, done_cycle, error, value);
       reset_watch = 0;
@@ -235,6 +280,7 @@ task automatic test_reset_apb_setup();
       reset_pulse(low_cycle, length);
       reset_apb_held(1, r - 1, REG_IRQ_ENABLE, value, rdata, error, done_cycle);
     join
+    reset_poll_status(reset_trials % 2);
     reset_check_trial(name, r);
     reset_check_write(name, r, done_cycle, error, value);
     reset_watch = 0;
@@ -242,9 +288,9 @@ task automatic test_reset_apb_setup();
   reset_report(name);
 endtask
 
-// A descriptor, a dequeue request and an APB write in the cycle whose closing edge is the
-// first to sample rst_n low, on an idle block. Each source holds its transfer through the
-// reset, so each must be taken once after it.
+// A descriptor, a dequeue request and the access phase of an APB write in the cycle whose
+// closing edge is the first to sample rst_n low, on an idle block. Each source holds its
+// transfer through the reset, so each must be taken once after it.
 task automatic test_reset_edge_handshakes();
   string name = "reset_edge_handshakes";
   int lengths[4] = '{2, 3, 4, 6};
@@ -281,6 +327,7 @@ task automatic test_reset_edge_handshakes();
         directed_deq[port].push_back(cls);
       end
     join
+    reset_poll_status(reset_trials % 2);
     reset_check_trial(name, r);
     reset_check_write(name, r, done_cycle, error, value);
     wait_ingress_idle();
@@ -314,8 +361,9 @@ task automatic test_reset_edge_handshakes();
 endtask
 
 // Push-out traffic on a small buffer, then rst_n low for exactly one cycle with the buffer
-// full and evictions in flight. Every check of the ports holds throughout, and an access set
-// up in the first cycle with rst_n high takes no wait state.
+// full and evictions in flight. Every check of the ports holds throughout, a read set up in the
+// first cycle with rst_n high takes no wait state, and the counters count only the traffic
+// after the reset.
 task automatic test_reset_one_cycle();
   string name = "reset_one_cycle";
   if (PUSHOUT == 0) begin
@@ -336,6 +384,7 @@ task automatic test_reset_one_cycle();
     port_mode = 2;
     desc_random = 1;
     desc_load = 90;
+    malformed_percent = 2;
     deq_random = 1;
     deq_load = 10;
     for (int p = 0; p < NUM_PIPES; p++) wr_ready_percent[p] = 70;
@@ -360,6 +409,7 @@ task automatic test_reset_one_cycle();
       reset_pulse(low_cycle, 1);
       reset_apb_held(0, r, REG_ID, 0, rdata, error, done_cycle);
     join
+    reset_poll_status(reset_trials % 2);
     if (done_cycle != r + 1 || error || rdata != ID_VALUE) begin
       reset_bad_apb_cycles++;
       $display("[%0d] %s round %0d: read of ID set up in cycle %0d completed in cycle %0d with 0x%08x, pslverr %0b",
@@ -370,8 +420,10 @@ task automatic test_reset_one_cycle();
     wait_cycles($urandom_range(1500, 300));
     desc_random = 0;
     deq_random = 0;
+    malformed_percent = 0;
     drain();
     check_all_free($sformatf("%s round %0d", name, round));
+    compare_counters($sformatf("%s round %0d", name, round));
   end
   reset_report(name);
 endtask

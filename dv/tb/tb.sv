@@ -398,6 +398,7 @@ module tb #(
   int desc_ready_cycle = -1;
   int reset_cycles = 0;
   int resets = 0;
+  int last_reset_cycle = -1;
   int active_cycles = 0;
   int desc_ready_cycles = 0;
   int deq_ready_cycle = -1;
@@ -860,7 +861,7 @@ module tb #(
 
   task automatic check_reset_outputs();
     check(s_desc_ready == 0 && s_deq_ready == 0 && m_verdict_valid == 0 && m_wr_valid == 0 &&
-          m_deq_valid == 0 && m_evict_valid == 0, "valid or ready output high in reset");
+          m_deq_valid == 0 && m_evict_valid == 0, "valid or ready output high with rst_n low");
   endtask
 
   function automatic void dump_state();
@@ -941,7 +942,8 @@ module tb #(
       // the reset takes effect at the first edge that samples it
       reset_cycles++;
       if (reset_cycles == 1) resets++;
-      if (reset_cycles >= 2) check_reset_outputs();
+      last_reset_cycle = cycle;
+      check_reset_outputs();
       note_progress();
       model_restart();
       register_reads.delete();
