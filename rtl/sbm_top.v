@@ -169,9 +169,17 @@ module sbm_top #(
   wire [                       4*`SBM_COVERED_W-1:0] po_report_covered;
   wire [                       4*`SBM_SURPLUS_W-1:0] po_report_surplus;
 
-  // stream readies of the units, before the reset gate
+  // stream handshakes of the units, outside the reset gate
   wire [                                        3:0] adm_desc_ready;
   wire [                                        7:0] dq_deq_ready;
+  wire [                                        3:0] adm_verdict_valid;
+  wire [                                       11:0] adm_verdict_victim_port;
+  wire [                                       11:0] adm_verdict_victim_class;
+  wire [                                        3:0] tr_wr_valid;
+  wire [                                        3:0] wr_ready;
+  wire [                                        7:0] dq_deq_valid;
+  wire [                                        7:0] deq_ready;
+  wire [                                        3:0] po_evict_valid;
 
   // control
   wire [                          8*`SBM_RESV_W-1:0] csr_resv;
@@ -179,11 +187,19 @@ module sbm_top #(
   wire [                                        7:0] stats_read_addr;
   wire [                                       31:0] stats_read_data;
 
-  // The readies of the units are registers and keep their value through the cycle that ends at
-  // the first reset edge. They are gated with rst_n, so that no handshake completes at an edge
-  // that resets the block.
-  assign s_desc_ready = adm_desc_ready & {4{rst_n}};
-  assign s_deq_ready  = dq_deq_ready & {8{rst_n}};
+  // The valids and readies of the units are registers and keep their value through the cycle
+  // that ends at the first reset edge. They are gated with rst_n, so that no transfer or event
+  // shows at the ports, and no handshake completes, in a cycle that ends in a reset.
+  assign s_desc_ready           = adm_desc_ready & {4{rst_n}};
+  assign s_deq_ready            = dq_deq_ready & {8{rst_n}};
+  assign m_verdict_valid        = adm_verdict_valid & {4{rst_n}};
+  assign m_verdict_victim_port  = adm_verdict_victim_port & {12{rst_n}};
+  assign m_verdict_victim_class = adm_verdict_victim_class & {12{rst_n}};
+  assign m_wr_valid             = tr_wr_valid & {4{rst_n}};
+  assign wr_ready               = m_wr_ready & {4{rst_n}};
+  assign m_deq_valid            = dq_deq_valid & {8{rst_n}};
+  assign deq_ready              = m_deq_ready & {8{rst_n}};
+  assign m_evict_valid          = po_evict_valid & {4{rst_n}};
 
   sbm_admit #(
       .NUM_CELLS   (NUM_CELLS),
@@ -198,10 +214,10 @@ module sbm_top #(
       .s_desc_port           (s_desc_port),
       .s_desc_class          (s_desc_class),
       .s_desc_length         (s_desc_length),
-      .m_verdict_valid       (m_verdict_valid),
+      .m_verdict_valid       (adm_verdict_valid),
       .m_verdict_code        (m_verdict_code),
-      .m_verdict_victim_port (m_verdict_victim_port),
-      .m_verdict_victim_class(m_verdict_victim_class),
+      .m_verdict_victim_port (adm_verdict_victim_port),
+      .m_verdict_victim_class(adm_verdict_victim_class),
       .occ_queue_len         (occ_queue_len),
       .occ_queue_elig        (occ_queue_elig),
       .occ_port_len          (occ_port_len),
@@ -219,7 +235,7 @@ module sbm_top #(
       .csr_resv              (csr_resv),
       .csr_alpha             (csr_alpha),
       .m_deq_valid           (m_deq_valid),
-      .m_deq_ready           (m_deq_ready),
+      .m_deq_ready           (deq_ready),
       .m_deq_empty           (m_deq_empty),
       .po_report_valid       (po_report_valid),
       .po_report_beyond      (po_report_beyond),
@@ -336,8 +352,8 @@ module sbm_top #(
       .fc_alloc_grant  (fc_alloc_grant),
       .fc_alloc_valid  (fc_alloc_valid),
       .fc_alloc_cell   (fc_alloc_cell),
-      .m_wr_valid      (m_wr_valid),
-      .m_wr_ready      (m_wr_ready),
+      .m_wr_valid      (tr_wr_valid),
+      .m_wr_ready      (wr_ready),
       .m_wr_count      (m_wr_count),
       .m_wr_cell0      (m_wr_cell0),
       .m_wr_cell1      (m_wr_cell1),
@@ -407,8 +423,8 @@ module sbm_top #(
       .s_deq_valid        (s_deq_valid),
       .s_deq_ready        (dq_deq_ready),
       .s_deq_class        (s_deq_class),
-      .m_deq_valid        (m_deq_valid),
-      .m_deq_ready        (m_deq_ready),
+      .m_deq_valid        (dq_deq_valid),
+      .m_deq_ready        (deq_ready),
       .m_deq_cell         (m_deq_cell),
       .m_deq_first        (m_deq_first),
       .m_deq_last         (m_deq_last),
@@ -464,7 +480,7 @@ module sbm_top #(
           .lm_evict_packet_valid(lm_evict_packet_valid),
           .lm_evict_packet_cell (lm_evict_packet_cell),
           .lm_evict_packet_cells(lm_evict_packet_cells),
-          .m_evict_valid        (m_evict_valid),
+          .m_evict_valid        (po_evict_valid),
           .m_evict_queue        (m_evict_queue),
           .m_evict_cell         (m_evict_cell),
           .m_evict_cells        (m_evict_cells),
@@ -488,7 +504,7 @@ module sbm_top #(
       assign po_walk_first      = {4 * CELL_W{1'b0}};
       assign po_walk_seq        = {4 * `SBM_SEQ_W{1'b0}};
       assign po_evict_run_ready = 4'hf;
-      assign m_evict_valid      = 4'd0;
+      assign po_evict_valid     = 4'd0;
       assign m_evict_queue      = 24'd0;
       assign m_evict_cell       = {4 * CELL_W{1'b0}};
       assign m_evict_cells      = 28'd0;
