@@ -497,8 +497,9 @@ are high and ``s_apb_pready`` is low, and completes it in the next cycle.
 Exactly, ``s_apb_pready`` is high in cycle ``t`` when ``rst_n`` is high in
 cycles ``t - 1`` and ``t``, ``s_apb_psel`` is high in cycle ``t - 1`` and
 ``s_apb_pready`` is low in cycle ``t - 1``, and low otherwise. A transfer whose
-setup phase has ``rst_n`` high therefore completes in its first access cycle,
-with no wait state, also when it is set up in the first cycle after reset.
+setup phase and first access cycle have ``rst_n`` high therefore completes in
+its first access cycle, with no wait state, also when it is set up in the
+first cycle after reset.
 Read data,
 ``s_apb_pslverr`` and the effect of a write belong to the cycle in which
 ``s_apb_pready`` is high, and a cycle given below for an access phase is that
@@ -536,13 +537,18 @@ bit in one cycle leave the bit set. The range and capacity checks of a write
 apply to the value after the byte strobes are merged. Bits outside a
 register's fields read as zero and are ignored on writes. An address that is
 not a multiple of four is unmapped. Occupancy and counter registers may lag
-the state by up to 8 cycles. A read of ``PUSHOUTS[q]`` whose access phase ends
-in cycle ``w`` counts every eviction event of ``q`` up to cycle ``w - 8`` and
-none from cycle ``w`` on. A malformed descriptor sets ``ERR_STATUS[0]`` and
-adds one to ``MALFORMED`` in one cycle from its verdict ``v`` to ``v + 8``.
-A read of ``MALFORMED`` whose access phase ends in cycle ``v + 8`` or later
-counts it, and a read of ``ERR_STATUS`` from then on shows bit 0 unless a
-clear of the bit came after cycle ``v``.
+the state by up to 8 cycles.
+
+The counters ``ADMITS``, ``DROPS``, ``PUSHOUTS`` and ``MALFORMED`` count only
+events since the last reset, that is verdicts and eviction events in cycle
+``r`` of that reset or later (see Reset and initialization). A read of
+``PUSHOUTS[q]`` whose access phase ends in cycle ``w`` counts every such
+eviction event of ``q`` up to cycle ``w - 8`` and none from cycle ``w`` on. A
+malformed descriptor sets ``ERR_STATUS[0]`` and adds one to ``MALFORMED`` in
+one cycle from its verdict ``v`` to ``v + 8``. A read of ``MALFORMED`` whose
+access phase ends in cycle ``v + 8`` or later counts it, and a read of
+``ERR_STATUS`` from then on shows bit 0 unless a clear of the bit or a reset
+came after cycle ``v``.
 
 Reset and initialization
 ------------------------
@@ -555,16 +561,18 @@ all counters and registers at their reset values, no packet in flight. Below,
 ``e`` is the first cycle with ``rst_n`` low and ``r`` the first cycle after it
 with ``rst_n`` high.
 
-Every ready output (``s_desc_ready``, ``s_deq_ready`` and ``s_apb_pready``) is
-low in every cycle in which ``rst_n`` is low, so no handshake completes at an
-edge that samples ``rst_n`` low. Every valid output is low in cycles
-``e + 1`` to ``r - 1``. In cycle ``e`` the valid outputs still show the
-block's state from before the reset.
+Every ready output (``s_desc_ready``, ``s_deq_ready`` and ``s_apb_pready``)
+and every valid output (``m_verdict_valid``, ``m_wr_valid``, ``m_deq_valid``
+and ``m_evict_valid``) is low in every cycle in which ``rst_n`` is low, and
+the victim fields are zero. No handshake completes, and no verdict or
+eviction event is given, at an edge that samples ``rst_n`` low. Handshakes,
+verdicts and events before cycle ``e`` count as usual. The valid outputs stay
+low from cycle ``e`` until the readies rise after the sweep (below).
 
 The reset drops every transfer that the block has taken and not finished.
 The sources need not be reset with the block.
 
-* A descriptor accepted in cycle ``t`` with ``t + 4 > e`` gets no verdict.
+* A descriptor accepted in cycle ``t`` with ``t + 4 >= e`` gets no verdict.
 * Packets in flight or queued are lost without eviction events, and the
   testbench forgets them. ``m_wr`` carries no more of their addresses.
 * A dequeue request that the block has taken gets no response, or no more
@@ -580,7 +588,8 @@ The sources need not be reset with the block.
 After reset the block runs an initialization sweep that returns every cell to
 the free list. ``s_desc_ready`` and ``s_deq_ready`` stay low until cycle
 ``r + NUM_CELLS / 64 + 1`` and rise together in that cycle (``r + 17`` at
-1,024 cells, ``r + 1,025`` at 65,536). ``STATUS[0]`` is 1 in every read that
+1,024 cells, ``r + 1,025`` at 65,536). ``STATUS[0]`` is 0 in every read that
+completes after cycle ``e`` and before that cycle, and 1 in every read that
 completes in that cycle or later. The APB port works during the sweep, and
 ``FREE_CELLS`` reads ``NUM_CELLS`` from reset on.
 
