@@ -889,9 +889,13 @@ is read.
 
 ``rst_n`` reaches the registers of every unit without a register stage, so
 one edge that samples it low resets the whole block, and synthesis times its
-paths like those of any other input. The descriptor and dequeue readies are
-registers in ``sbm_admit`` and ``sbm_dequeue_port`` and would still be high in
-the first cycle with ``rst_n`` low, so ``sbm_top`` gates them with ``rst_n``.
+paths like those of any other input. The descriptor and dequeue readies, the
+valids of the verdicts, write beats, dequeue beats and eviction events, and
+the victim fields are registers in the units and would still show the state
+before the reset in the first cycle with ``rst_n`` low, so ``sbm_top`` gates
+them with ``rst_n``. It gates ``m_wr_ready`` and ``m_deq_ready`` on their way
+to the units as well, so a unit sees a handshake exactly when the ports show
+one.
 ``sbm_csr`` samples an APB transfer in the cycle before it completes it. For
 an ordinary transfer that is the setup phase. A transfer that its master held
 through a reset is sampled in the first cycle with ``rst_n`` high instead, and

@@ -284,14 +284,21 @@ Test                         What it covers
                              low for exactly one cycle after a cycle with an eviction event, with
                              fewer than 72 cells free and claimed packets not yet evicted, in
                              three rounds. An APB read set up in the first cycle with ``rst_n``
-                             high must complete with no wait state. Seeds 1 to 3.
+                             high must complete with no wait state. With 2 % malformed
+                             descriptors in the traffic, the counter registers are compared
+                             after each round with the verdicts and events since the reset.
+                             Seeds 1 to 3.
 ============================ ===================================================================
 
 Every reset test also counts, per reset, the cycles with ``rst_n`` low in
-which a ready output is high and the cycles after the first reset edge in
-which a valid output is high, and checks that ``s_desc_ready`` and
-``s_deq_ready`` rise in cycle ``r + NUM_CELLS / 64 + 1``, where ``r`` is the
-first cycle with ``rst_n`` high.
+which a ready output is high and the cycles from the first with ``rst_n`` low
+until the readies rise in which a valid output is high, and checks that
+``s_desc_ready`` and ``s_deq_ready`` rise in cycle ``r + NUM_CELLS / 64 + 1``,
+where ``r`` is the first cycle with ``rst_n`` high. After the held APB
+transfer it reads ``STATUS`` back to back until bit 0 is set, starting zero or
+one cycle later in alternate trials so that some read completes in the cycle
+before the rise. Bit 0 must be 0 in every read that completes before that
+cycle and 1 from it, and each trial must have reads on both sides.
 
 Corner cases of the requirements
 --------------------------------
@@ -534,8 +541,10 @@ Checker                            Main properties
                                    shape, frees after ``READ_LATENCY``.
 ``sbm_csr_checker``                APB protocol, the cycle of ``s_apb_pready``, register
                                    rules.
-``sbm_top_checker``                Port rules: outputs in reset, verdict latency and fields,
-                                   write beats, eviction lanes, dequeue requests and beats.
+``sbm_top_checker``                Port rules: readies, valids and victim fields low with
+                                   ``rst_n`` low, valids low until the readies rise after a
+                                   reset, verdict latency and fields, write beats, eviction
+                                   lanes, dequeue requests and beats.
 ================================== =============================================================
 
 Assertion probes 
