@@ -82,11 +82,15 @@ module sbm_link_mem #(
   localparam BEAT_TICKET_LSB = BEAT_LENGTH_LSB + LEN_W;
   localparam BEAT_W = BEAT_TICKET_LSB + TICKET_W;
 
-  // link ram clients: builders, walkers, dequeue readers
-  localparam LINK_CLIENTS = 16;
+  // link ram clients: two write ports of every builder, walkers, dequeue readers
+  localparam LINK_CLIENTS = 20;
   localparam LINK_BUILD = 0;
-  localparam LINK_WALK = 4;
-  localparam LINK_READ = 8;
+  localparam LINK_WALK = 8;
+  localparam LINK_READ = 12;
+
+  // commit slots, spliced together
+  localparam SPLICES = 4;
+  localparam SLOT_W = 3;
   localparam LINK_READERS = LINK_CLIENTS - LINK_WALK;
 
   integer i;
@@ -121,10 +125,10 @@ module sbm_link_mem #(
   wire [  BEAT_W*PIPES-1:0] beat_data;
   wire [         PIPES-1:0] fifo_full;
 
-  wire [         PIPES-1:0] build_write_valid;
-  wire [         PIPES-1:0] build_write_grant;
-  wire [  PIPES*CELL_W-1:0] build_write_addr;
-  wire [   PIPES*RUN_W-1:0] build_write_data;
+  wire [       2*PIPES-1:0] build_write_valid;
+  wire [       2*PIPES-1:0] build_write_grant;
+  wire [2*PIPES*CELL_W-1:0] build_write_addr;
+  wire [ 2*PIPES*RUN_W-1:0] build_write_data;
 
   wire [         PIPES-1:0] done_valid;
   wire [         PIPES-1:0] done_take;
@@ -189,10 +193,10 @@ module sbm_link_mem #(
           .beat_length     (head_beat[BEAT_LENGTH_LSB+:LEN_W]),
           .beat_ticket     (head_beat[BEAT_TICKET_LSB+:TICKET_W]),
           .beat_pop        (beat_pop[p]),
-          .write_valid     (build_write_valid[p]),
-          .write_grant     (build_write_grant[p]),
-          .write_addr      (build_write_addr[p*CELL_W+:CELL_W]),
-          .write_data      (build_write_data[p*RUN_W+:RUN_W]),
+          .write_valid     (build_write_valid[2*p+:2]),
+          .write_grant     (build_write_grant[2*p+:2]),
+          .write_addr      (build_write_addr[2*p*CELL_W+:2*CELL_W]),
+          .write_data      (build_write_data[2*p*RUN_W+:2*RUN_W]),
           .done_valid      (done_valid[p]),
           .done_take       (done_take[p]),
           .done_queue      (done_queue[p*QUEUE_W+:QUEUE_W]),
@@ -238,30 +242,57 @@ module sbm_link_mem #(
       .read_data   (link_read_data)
   );
 
-  assign build_write_grant = link_grant[LINK_BUILD+:PIPES];
+  assign build_write_grant = link_grant[LINK_BUILD+:2*PIPES];
   assign lm_read_ready = link_grant[LINK_READ+:PORTS];
   assign lm_read_valid = link_read_valid[LINK_READERS-1:LANES];
   assign lm_read_data = link_read_data[LINK_READERS*RUN_W-1:LANES*RUN_W];
 
-  // commits in ticket order: the next ticket, with its run entries already written
-  wire                   splice;
-  wire                   record_room;
-  reg  [   TICKET_W-1:0] commit_ticket_reg;
-  wire [   TICKET_W-1:0] commit_ticket_next = commit_ticket_reg + {{(TICKET_W - 1) {1'b0}}, splice};
-  reg  [      PIPES-1:0] commit_match;
-  reg  [    QUEUE_W-1:0] commit_pick_queue;
-  reg  [`SBM_PIPE_W-1:0] commit_pick_pipe;
-  wire                   commit_busy;
+  // Commits go in ticket order, up to four packets a cycle. Slot k takes the
+  // packet holding ticket t + k, once its builder has no write left, and the
+  // slots fill in order up to the first missing ticket or repeated queue, so
+  // the packets spliced together are on distinct queues.
+  wire [         SPLICES-1:0] commit_busy;
+  wire [         SPLICES-1:0] splice;
+  reg  [        TICKET_W-1:0] commit_ticket_reg;
+  reg  [SPLICES*TICKET_W-1:0] slot_ticket;
+  reg  [   SPLICES*PIPES-1:0] slot_match;
+  reg  [ SPLICES*QUEUE_W-1:0] slot_queue;
+  reg  [         SPLICES-1:0] slot_take;
+  reg  [          SLOT_W-1:0] slot_taken;
+  reg  [           PIPES-1:0] take_pipes;
 
-  always @* begin
-    commit_pick_queue = {QUEUE_W{1'b0}};
-    commit_pick_pipe  = {`SBM_PIPE_W{1'b0}};
-    for (i = 0; i < PIPES; i = i + 1) begin
-      commit_match[i] = done_valid[i] && !build_write_valid[i] &&
-          (done_ticket[i*TICKET_W+:TICKET_W] == commit_ticket_next);
-      if (commit_match[i]) begin
-        commit_pick_queue = done_queue[i*QUEUE_W+:QUEUE_W];
-        commit_pick_pipe  = i[`SBM_PIPE_W-1:0];
+  // a new group starts once every slot of the last one is spliced
+  wire                        commit_free = &(~commit_busy | splice);
+
+  always @* begin : group
+    integer slot_index;
+    integer pipe_index;
+    integer older;
+    reg repeated;
+    take_pipes = {PIPES{1'b0}};
+    slot_taken = {SLOT_W{1'b0}};
+    for (slot_index = 0; slot_index < SPLICES; slot_index = slot_index + 1) begin
+      slot_ticket[slot_index*TICKET_W+:TICKET_W] = commit_ticket_reg + slot_index[TICKET_W-1:0];
+      slot_queue[slot_index*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
+      for (pipe_index = 0; pipe_index < PIPES; pipe_index = pipe_index + 1) begin
+        slot_match[slot_index*PIPES+pipe_index] = done_valid[pipe_index] &&
+            !(|build_write_valid[2*pipe_index+:2]) &&
+            (done_ticket[pipe_index*TICKET_W+:TICKET_W] ==
+            slot_ticket[slot_index*TICKET_W+:TICKET_W]);
+        slot_queue[slot_index*QUEUE_W+:QUEUE_W] = slot_queue[slot_index*QUEUE_W+:QUEUE_W] |
+            (done_queue[pipe_index*QUEUE_W+:QUEUE_W] &
+            {QUEUE_W{slot_match[slot_index*PIPES+pipe_index]}});
+      end
+      repeated = 1'b0;
+      for (older = 0; older < slot_index; older = older + 1) begin
+        repeated = repeated || (slot_queue[older*QUEUE_W+:QUEUE_W] ==
+            slot_queue[slot_index*QUEUE_W+:QUEUE_W]);
+      end
+      slot_take[slot_index] = (|slot_match[slot_index*PIPES+:PIPES]) && !repeated &&
+          ((slot_index == 0) ? commit_free : slot_take[slot_index-1]);
+      if (slot_take[slot_index]) begin
+        take_pipes = take_pipes | slot_match[slot_index*PIPES+:PIPES];
+        slot_taken = slot_taken + 1'b1;
       end
     end
   end
@@ -270,87 +301,146 @@ module sbm_link_mem #(
     if (!rst_n) begin
       commit_ticket_reg <= {TICKET_W{1'b0}};
     end else begin
-      commit_ticket_reg <= commit_ticket_next;
+      commit_ticket_reg <= commit_ticket_reg + {{(TICKET_W - SLOT_W) {1'b0}}, slot_taken};
     end
   end
 
-  // the next packet starts in the cycle the previous one is spliced
-  wire commit_start = (|commit_match) && (!commit_busy || splice);
+  assign done_take = take_pipes;
 
-  assign done_take = commit_start ? ({{(PIPES - 1) {1'b0}}, 1'b1} << commit_pick_pipe) :
-      {PIPES{1'b0}};
+  wire [SPLICES*QUEUE_W-1:0] splice_queue;
+  wire [ SPLICES*CELL_W-1:0] splice_first_cell;
+  wire [ SPLICES*CELL_W-1:0] splice_second_cell;
+  wire [ SPLICES*CELL_W-1:0] splice_last_cell;
+  wire [SPLICES*COUNT_W-1:0] splice_first_count;
+  wire [SPLICES*COUNT_W-1:0] splice_last_count;
+  wire [  SPLICES*LEN_W-1:0] splice_length;
+  wire                       record_room;
 
-  wire [QUEUE_W-1:0] splice_queue;
-  wire [ CELL_W-1:0] splice_first_cell;
-  wire [ CELL_W-1:0] splice_second_cell;
-  wire [ CELL_W-1:0] splice_last_cell;
-  wire [COUNT_W-1:0] splice_first_count;
-  wire [COUNT_W-1:0] splice_last_count;
-  wire [  LEN_W-1:0] splice_length;
+  genvar slot;
+  generate
+    for (slot = 0; slot < SPLICES; slot = slot + 1) begin : g_commit
+      wire [PIPES-1:0] match = slot_match[slot*PIPES+:PIPES];
+      reg [LEN_W-1:0] length;
+      reg [1:0] runs;
+      reg [CELL_W-1:0] first_cell;
+      reg [COUNT_W-1:0] first_count;
+      reg [CELL_W-1:0] second_cell;
+      reg [CELL_W-1:0] last_cell;
+      reg [COUNT_W-1:0] last_count;
 
-  sbm_link_commit #(
-      .CELL_W(CELL_W)
-  ) u_commit (
-      .clk               (clk),
-      .rst_n             (rst_n),
-      .start             (commit_start),
-      .start_queue       (commit_pick_queue),
-      .packet_length     (done_length[commit_pick_pipe*LEN_W+:LEN_W]),
-      .packet_runs       (done_runs[commit_pick_pipe*2+:2]),
-      .first_cell        (done_first_cell[commit_pick_pipe*CELL_W+:CELL_W]),
-      .first_count       (done_first_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
-      .second_cell       (done_second_cell[commit_pick_pipe*CELL_W+:CELL_W]),
-      .last_cell         (done_last_cell[commit_pick_pipe*CELL_W+:CELL_W]),
-      .last_count        (done_last_count[commit_pick_pipe*COUNT_W+:COUNT_W]),
-      .busy              (commit_busy),
-      .splice_room       (record_room),
-      .splice            (splice),
-      .splice_queue      (splice_queue),
-      .splice_first_cell (splice_first_cell),
-      .splice_second_cell(splice_second_cell),
-      .splice_last_cell  (splice_last_cell),
-      .splice_first_count(splice_first_count),
-      .splice_last_count (splice_last_count),
-      .splice_length     (splice_length)
-  );
+      always @* begin : pick
+        integer index;
+        length      = {LEN_W{1'b0}};
+        runs        = 2'd0;
+        first_cell  = {CELL_W{1'b0}};
+        first_count = {COUNT_W{1'b0}};
+        second_cell = {CELL_W{1'b0}};
+        last_cell   = {CELL_W{1'b0}};
+        last_count  = {COUNT_W{1'b0}};
+        for (index = 0; index < PIPES; index = index + 1) begin
+          length = length | (done_length[index*LEN_W+:LEN_W] & {LEN_W{match[index]}});
+          runs = runs | (done_runs[index*2+:2] & {2{match[index]}});
+          first_cell = first_cell |
+              (done_first_cell[index*CELL_W+:CELL_W] & {CELL_W{match[index]}});
+          first_count = first_count |
+              (done_first_count[index*COUNT_W+:COUNT_W] & {COUNT_W{match[index]}});
+          second_cell = second_cell |
+              (done_second_cell[index*CELL_W+:CELL_W] & {CELL_W{match[index]}});
+          last_cell = last_cell | (done_last_cell[index*CELL_W+:CELL_W] & {CELL_W{match[index]}});
+          last_count = last_count |
+              (done_last_count[index*COUNT_W+:COUNT_W] & {COUNT_W{match[index]}});
+        end
+      end
+
+      sbm_link_commit #(
+          .CELL_W(CELL_W)
+      ) u_commit (
+          .clk               (clk),
+          .rst_n             (rst_n),
+          .start             (slot_take[slot]),
+          .start_queue       (slot_queue[slot*QUEUE_W+:QUEUE_W]),
+          .packet_length     (length),
+          .packet_runs       (runs),
+          .first_cell        (first_cell),
+          .first_count       (first_count),
+          .second_cell       (second_cell),
+          .last_cell         (last_cell),
+          .last_count        (last_count),
+          .busy              (commit_busy[slot]),
+          .splice_room       (splice[slot]),
+          // verilator lint_off PINCONNECTEMPTY
+          // the queues decide the splice
+          .splice            (),
+          // verilator lint_on PINCONNECTEMPTY
+          .splice_queue      (splice_queue[slot*QUEUE_W+:QUEUE_W]),
+          .splice_first_cell (splice_first_cell[slot*CELL_W+:CELL_W]),
+          .splice_second_cell(splice_second_cell[slot*CELL_W+:CELL_W]),
+          .splice_last_cell  (splice_last_cell[slot*CELL_W+:CELL_W]),
+          .splice_first_count(splice_first_count[slot*COUNT_W+:COUNT_W]),
+          .splice_last_count (splice_last_count[slot*COUNT_W+:COUNT_W]),
+          .splice_length     (splice_length[slot*LEN_W+:LEN_W])
+      );
+    end
+  endgenerate
 
   // eviction walkers, one per push-out lane
-  wire [LANES*QUEUE_W-1:0] walk_queue;
-  wire [        LANES-1:0] walk_present;
-  wire [ LANES*CELL_W-1:0] walk_head_cell;
-  wire [  LANES*REC_W-1:0] walk_head_record;
-  wire [ LANES*CELL_W-1:0] walk_tail_cell;
-  wire [  LANES*REC_W-1:0] walk_tail_record;
-  wire [  LANES*SEQ_W-1:0] walk_splice_seq;
-  wire [        LANES-1:0] walk_detach_busy;
-  wire [        LANES-1:0] walk_tail_evicted;
-  wire                     snoop_valid;
-  wire [      QUEUE_W-1:0] snoop_queue;
-  wire [       CELL_W-1:0] snoop_old_tail;
-  wire [       CELL_W-1:0] snoop_cell;
-  wire [        LANES-1:0] walk_record_request;
-  wire [ LANES*CELL_W-1:0] walk_record_addr;
-  wire [        LANES-1:0] walk_record_grant;
-  wire [        LANES-1:0] walk_succ_read;
-  wire [        LANES-1:0] walk_succ_loaded;
-  wire [        LANES-1:0] walk_unlink_request;
-  wire [        LANES-1:0] walk_unlink_grant;
-  wire [        LANES-1:0] walk_unlink;
-  wire [        LANES-1:0] walk_pred_valid;
-  wire [ LANES*CELL_W-1:0] walk_pred_cell;
-  wire [  LANES*REC_W-1:0] walk_pred_record;
-  wire [        LANES-1:0] walk_succ_valid;
-  wire [ LANES*CELL_W-1:0] walk_succ_cell;
-  wire [  LANES*REC_W-1:0] walk_succ_record;
-  wire [  LANES*REC_W-1:0] record_read_data;
+  wire [  LANES*QUEUE_W-1:0] walk_queue;
+  wire [          LANES-1:0] walk_present;
+  wire [   LANES*CELL_W-1:0] walk_head_cell;
+  wire [    LANES*REC_W-1:0] walk_head_record;
+  wire [   LANES*CELL_W-1:0] walk_tail_cell;
+  wire [    LANES*REC_W-1:0] walk_tail_record;
+  wire [    LANES*SEQ_W-1:0] walk_splice_seq;
+  wire [          LANES-1:0] walk_detach_busy;
+  wire [          LANES-1:0] walk_tail_evicted;
+  wire [        SPLICES-1:0] snoop_valid;
+  wire [SPLICES*QUEUE_W-1:0] snoop_queue;
+  wire [ SPLICES*CELL_W-1:0] snoop_old_tail;
+  wire [ SPLICES*CELL_W-1:0] snoop_cell;
+  wire [          LANES-1:0] walk_record_request;
+  wire [   LANES*CELL_W-1:0] walk_record_addr;
+  wire [          LANES-1:0] walk_record_grant;
+  wire [          LANES-1:0] walk_succ_read;
+  wire [          LANES-1:0] walk_succ_loaded;
+  wire [          LANES-1:0] walk_unlink_request;
+  wire [          LANES-1:0] walk_unlink_grant;
+  wire [          LANES-1:0] walk_unlink;
+  wire [          LANES-1:0] walk_pred_valid;
+  wire [   LANES*CELL_W-1:0] walk_pred_cell;
+  wire [    LANES*REC_W-1:0] walk_pred_record;
+  wire [          LANES-1:0] walk_succ_valid;
+  wire [   LANES*CELL_W-1:0] walk_succ_cell;
+  wire [    LANES*REC_W-1:0] walk_succ_record;
+  wire [    LANES*REC_W-1:0] record_read_data;
   // the busy flags are watched by the checker
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [        LANES-1:0] walk_busy;
+  wire [          LANES-1:0] walk_busy;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_walk
+      // the splice on the walker's queue, at most one a cycle
+      wire [QUEUE_W-1:0] lane_queue = walk_queue[lane*QUEUE_W+:QUEUE_W];
+      reg lane_snoop_valid;
+      reg [CELL_W-1:0] lane_snoop_old_tail;
+      reg [CELL_W-1:0] lane_snoop_cell;
+
+      always @* begin : snoop
+        integer index;
+        reg hit;
+        lane_snoop_valid    = 1'b0;
+        lane_snoop_old_tail = {CELL_W{1'b0}};
+        lane_snoop_cell     = {CELL_W{1'b0}};
+        for (index = 0; index < SPLICES; index = index + 1) begin
+          hit = snoop_valid[index] && (snoop_queue[index*QUEUE_W+:QUEUE_W] == lane_queue);
+          lane_snoop_valid = lane_snoop_valid || hit;
+          lane_snoop_old_tail = lane_snoop_old_tail |
+              (snoop_old_tail[index*CELL_W+:CELL_W] & {CELL_W{hit}});
+          lane_snoop_cell = lane_snoop_cell | (snoop_cell[index*CELL_W+:CELL_W] & {CELL_W{hit}});
+        end
+      end
+
       sbm_link_walk #(
           .CELL_W(CELL_W),
           .RUN_W (RUN_W),
@@ -376,10 +466,10 @@ module sbm_link_mem #(
           .tail_record       (walk_tail_record[lane*REC_W+:REC_W]),
           .splice_seq        (walk_splice_seq[lane*SEQ_W+:SEQ_W]),
           .detach_busy       (walk_detach_busy[lane]),
-          .snoop_valid       (snoop_valid),
-          .snoop_queue       (snoop_queue),
-          .snoop_old_tail    (snoop_old_tail),
-          .snoop_cell        (snoop_cell),
+          .snoop_valid       (lane_snoop_valid),
+          .snoop_queue       (lane_queue),
+          .snoop_old_tail    (lane_snoop_old_tail),
+          .snoop_cell        (lane_snoop_cell),
           .record_request    (walk_record_request[lane]),
           .record_addr       (walk_record_addr[lane*CELL_W+:CELL_W]),
           .record_grant      (walk_record_grant[lane]),
@@ -521,13 +611,15 @@ module sbm_link_mem #(
       .CELL_W     (CELL_W),
       .REC_W      (REC_W),
       .BANK_W     (BANK_W),
-      .WRITE_DEPTH(WRITE_DEPTH)
+      .WRITE_DEPTH(WRITE_DEPTH),
+      .SPLICES    (SPLICES)
   ) u_queues (
       .clk                (clk),
       .rst_n              (rst_n),
       .occ_start_valid    (occ_start_valid),
       .occ_start_queue    (occ_start_queue),
       .po_queue_busy      (po_queue_busy),
+      .splice_valid       (commit_busy),
       .splice             (splice),
       .splice_queue       (splice_queue),
       .splice_first_cell  (splice_first_cell),

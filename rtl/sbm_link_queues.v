@@ -4,7 +4,8 @@ module sbm_link_queues #(
     parameter CELL_W = 16,
     parameter REC_W = 34 + 4 * CELL_W,
     parameter BANK_W = `SBM_LINK_BANK_W(CELL_W),
-    parameter WRITE_DEPTH = 8
+    parameter WRITE_DEPTH = 8,
+    parameter SPLICES = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,14 +14,15 @@ module sbm_link_queues #(
     input wire [`SBM_PORTS*`SBM_QUEUE_W-1:0] occ_start_queue,
     input wire [`SBM_QUEUES-1:0] po_queue_busy,
 
-    input wire                        splice,
-    input wire [    `SBM_QUEUE_W-1:0] splice_queue,
-    input wire [          CELL_W-1:0] splice_first_cell,
-    input wire [          CELL_W-1:0] splice_second_cell,
-    input wire [          CELL_W-1:0] splice_last_cell,
-    input wire [`SBM_RUN_COUNT_W-1:0] splice_first_count,
-    input wire [`SBM_RUN_COUNT_W-1:0] splice_last_count,
-    input wire [      `SBM_LEN_W-1:0] splice_length,
+    input  wire [                 SPLICES-1:0] splice_valid,
+    output wire [                 SPLICES-1:0] splice,
+    input  wire [    SPLICES*`SBM_QUEUE_W-1:0] splice_queue,
+    input  wire [          SPLICES*CELL_W-1:0] splice_first_cell,
+    input  wire [          SPLICES*CELL_W-1:0] splice_second_cell,
+    input  wire [          SPLICES*CELL_W-1:0] splice_last_cell,
+    input  wire [SPLICES*`SBM_RUN_COUNT_W-1:0] splice_first_count,
+    input  wire [SPLICES*`SBM_RUN_COUNT_W-1:0] splice_last_count,
+    input  wire [      SPLICES*`SBM_LEN_W-1:0] splice_length,
 
     input wire [       `SBM_PIPES-1:0] unlink,
     input wire [       `SBM_PIPES-1:0] unlink_pred_valid,
@@ -40,10 +42,10 @@ module sbm_link_queues #(
     output wire [             `SBM_PIPES-1:0] walk_detach_busy,
     input  wire [             `SBM_PIPES-1:0] walk_tail_evicted,
 
-    output wire                    snoop_valid,
-    output wire [`SBM_QUEUE_W-1:0] snoop_queue,
-    output wire [      CELL_W-1:0] snoop_old_tail,
-    output wire [      CELL_W-1:0] snoop_cell,
+    output wire [             SPLICES-1:0] snoop_valid,
+    output wire [SPLICES*`SBM_QUEUE_W-1:0] snoop_queue,
+    output wire [      SPLICES*CELL_W-1:0] snoop_old_tail,
+    output wire [      SPLICES*CELL_W-1:0] snoop_cell,
 
     input  wire [       `SBM_PIPES-1:0] walk_read_request,
     input  wire [`SBM_PIPES*CELL_W-1:0] walk_read_addr,
@@ -191,12 +193,10 @@ module sbm_link_queues #(
   wire [       LANES-1:0] write_succ;
   wire [ LANES*REC_W-1:0] pred_record;
   wire [ LANES*REC_W-1:0] succ_record;
-  wire [       LANES-1:0] unlink_spliced;
 
   genvar lane;
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_unlink
-      wire [QUEUE_W-1:0] queue = walk_queue[lane*QUEUE_W+:QUEUE_W];
       wire [CELL_W-1:0] head = walk_head_cell[lane*CELL_W+:CELL_W];
       wire [REC_W-1:0] head_record = walk_head_record[lane*REC_W+:REC_W];
       wire [CELL_W-1:0] tail = walk_tail_cell[lane*CELL_W+:CELL_W];
@@ -249,7 +249,6 @@ module sbm_link_queues #(
       assign write_succ[lane] = unlink[lane] && succ_valid && !succ_is_tail && pred_valid;
       assign pred_record[lane*REC_W+:REC_W] = pred_linked;
       assign succ_record[lane*REC_W+:REC_W] = succ_linked;
-      assign unlink_spliced[lane] = unlink[lane] && (queue == splice_queue);
     end
   endgenerate
 
@@ -288,95 +287,161 @@ module sbm_link_queues #(
     end
   end
 
-  // splice after the tail left by this cycle's head advance and unlink
-  wire from_unlink = |unlink_spliced;
-  wire from_detach = detach_apply[splice_queue];
+  // Splices of one cycle are on distinct queues, each after the tail left by
+  // this cycle's head advance and unlink on its queue. A splice whose old tail
+  // record falls on the bank of an older splice's waits a cycle, so a bank
+  // takes at most one splice write a cycle.
+  wire [       SPLICES-1:0] splice_present;
+  wire [SPLICES*CELL_W-1:0] splice_head;
+  wire [ SPLICES*REC_W-1:0] splice_head_record;
+  wire [SPLICES*CELL_W-1:0] splice_old_tail;
+  wire [ SPLICES*REC_W-1:0] splice_old_record;
+  wire [       SPLICES-1:0] splice_single;
+  wire [ SPLICES*REC_W-1:0] splice_record;
+  wire [ SPLICES*SEQ_W-1:0] splice_seq;
+  wire [       SPLICES-1:0] old_tail_push;
+  wire [SPLICES*BANK_W-1:0] old_tail_bank;
+  wire [       SPLICES-1:0] splice_defer;
+  wire [       SPLICES-1:0] write_old_tail;
+  wire [ SPLICES*LANES-1:0] slot_unlinked;
 
-  reg before_present;
-  reg [CELL_W-1:0] before_head;
-  reg [REC_W-1:0] before_head_record;
-  reg [CELL_W-1:0] before_tail;
-  reg [REC_W-1:0] before_tail_record;
+  genvar slot;
+  generate
+    for (slot = 0; slot < SPLICES; slot = slot + 1) begin : g_splice
+      wire [QUEUE_W-1:0] queue = splice_queue[slot*QUEUE_W+:QUEUE_W];
+      wire [ CELL_W-1:0] first_cell = splice_first_cell[slot*CELL_W+:CELL_W];
+      reg  [  LANES-1:0] unlinked;
+      reg  [  LANES-1:0] walked;
 
-  // state left by the unlink on the spliced queue, from the one lane there
-  reg spliced_present;
-  reg [CELL_W-1:0] spliced_head;
-  reg [REC_W-1:0] spliced_head_record;
-  reg [CELL_W-1:0] spliced_tail;
-  reg [REC_W-1:0] spliced_tail_record;
+      always @* begin : lanes
+        integer index;
+        for (index = 0; index < LANES; index = index + 1) begin
+          walked[index]   = (walk_queue[index*QUEUE_W+:QUEUE_W] == queue);
+          unlinked[index] = unlink[index] && walked[index];
+        end
+      end
+
+      wire from_unlink = |unlinked;
+      wire from_detach = detach_apply[queue];
+
+      // state left by the unlink on the spliced queue, from the one lane there
+      reg spliced_present;
+      reg [CELL_W-1:0] spliced_head;
+      reg [REC_W-1:0] spliced_head_record;
+      reg [CELL_W-1:0] spliced_tail;
+      reg [REC_W-1:0] spliced_tail_record;
+
+      always @* begin : unlinked_state
+        integer index;
+        spliced_present     = 1'b0;
+        spliced_head        = {CELL_W{1'b0}};
+        spliced_head_record = {REC_W{1'b0}};
+        spliced_tail        = {CELL_W{1'b0}};
+        spliced_tail_record = {REC_W{1'b0}};
+        for (index = 0; index < LANES; index = index + 1) begin
+          spliced_present = spliced_present | (unlink_present[index] & unlinked[index]);
+          spliced_head = spliced_head |
+              (unlink_new_head[index*CELL_W+:CELL_W] & {CELL_W{unlinked[index]}});
+          spliced_head_record = spliced_head_record |
+              (unlink_new_head_record[index*REC_W+:REC_W] & {REC_W{unlinked[index]}});
+          spliced_tail = spliced_tail |
+              (unlink_new_tail[index*CELL_W+:CELL_W] & {CELL_W{unlinked[index]}});
+          spliced_tail_record = spliced_tail_record |
+              (unlink_new_tail_record[index*REC_W+:REC_W] & {REC_W{unlinked[index]}});
+        end
+      end
+
+      reg before_present;
+      reg [CELL_W-1:0] before_head;
+      reg [REC_W-1:0] before_head_record;
+      reg [CELL_W-1:0] before_tail;
+      reg [REC_W-1:0] before_tail_record;
+
+      always @* begin
+        if (from_unlink) begin
+          before_present     = spliced_present;
+          before_head        = spliced_head;
+          before_head_record = spliced_head_record;
+          before_tail        = spliced_tail;
+          before_tail_record = spliced_tail_record;
+        end else if (from_detach) begin
+          before_present     = detach_present[queue];
+          before_head        = detach_head_cell[queue*CELL_W+:CELL_W];
+          before_head_record = detach_head_record[queue*REC_W+:REC_W];
+          before_tail        = tail_cell_reg[queue];
+          before_tail_record = tail_record_reg[queue*REC_W+:REC_W];
+        end else begin
+          before_present     = present_reg[queue];
+          before_head        = head_cell_reg[queue];
+          before_head_record = head_record_reg[queue*REC_W+:REC_W];
+          before_tail        = tail_cell_reg[queue];
+          before_tail_record = tail_record_reg[queue*REC_W+:REC_W];
+        end
+      end
+
+      wire [SEQ_W-1:0] seq = splice_seq_reg[queue];
+      wire single = one_packet(
+          before_head,
+          before_head_record[SEQ_LSB+:SEQ_W],
+          before_tail,
+          before_tail_record[SEQ_LSB+:SEQ_W]
+      );
+
+      // the unlink of the same cycle leaves a live tail
+      wire evicted = (|(walk_tail_evicted & walked)) && !from_unlink;
+
+      assign splice_present[slot] = before_present;
+      assign splice_head[slot*CELL_W+:CELL_W] = before_head;
+      assign splice_head_record[slot*REC_W+:REC_W] = before_head_record;
+      assign splice_old_tail[slot*CELL_W+:CELL_W] = before_tail;
+      assign splice_old_record[slot*REC_W+:REC_W] = set_next(before_tail_record, first_cell);
+      assign splice_single[slot] = single;
+      assign splice_seq[slot*SEQ_W+:SEQ_W] = seq;
+      assign splice_record[slot*REC_W+:REC_W] = {
+        seq,
+        before_present ? before_tail : {CELL_W{1'b0}},
+        {CELL_W{1'b0}},
+        splice_second_cell[slot*CELL_W+:CELL_W],
+        splice_last_cell[slot*CELL_W+:CELL_W],
+        splice_first_count[slot*COUNT_W+:COUNT_W],
+        splice_last_count[slot*COUNT_W+:COUNT_W],
+        splice_length[slot*LEN_W+:LEN_W]
+      };
+      assign old_tail_push[slot] = splice_valid[slot] && before_present && !single && !evicted;
+      assign old_tail_bank[slot*BANK_W+:BANK_W] = before_tail[CHUNK_SHIFT+:BANK_W];
+      assign slot_unlinked[slot*LANES+:LANES] = unlinked;
+
+      if (slot == 0) begin : g_lead
+        assign splice_defer[slot] = 1'b0;
+      end else begin : g_follow
+        reg meets;
+
+        always @* begin : older
+          integer index;
+          meets = 1'b0;
+          for (index = 0; index < slot; index = index + 1) begin
+            meets = meets | (old_tail_push[index] &&
+                (old_tail_bank[index*BANK_W+:BANK_W] == old_tail_bank[slot*BANK_W+:BANK_W]));
+          end
+        end
+
+        assign splice_defer[slot] = old_tail_push[slot] && meets;
+      end
+
+      assign splice[slot] = splice_valid[slot] && record_room && !splice_defer[slot];
+      assign write_old_tail[slot] = splice[slot] && old_tail_push[slot];
+    end
+  endgenerate
+
+  // lanes whose unlink meets a splice, watched by the proofs
+  reg [LANES-1:0] unlink_spliced;
 
   always @* begin
-    spliced_present     = 1'b0;
-    spliced_head        = {CELL_W{1'b0}};
-    spliced_head_record = {REC_W{1'b0}};
-    spliced_tail        = {CELL_W{1'b0}};
-    spliced_tail_record = {REC_W{1'b0}};
-    for (i = 0; i < LANES; i = i + 1) begin
-      spliced_present = spliced_present | (unlink_present[i] & unlink_spliced[i]);
-      spliced_head = spliced_head |
-          (unlink_new_head[i*CELL_W+:CELL_W] & {CELL_W{unlink_spliced[i]}});
-      spliced_head_record = spliced_head_record |
-          (unlink_new_head_record[i*REC_W+:REC_W] & {REC_W{unlink_spliced[i]}});
-      spliced_tail = spliced_tail |
-          (unlink_new_tail[i*CELL_W+:CELL_W] & {CELL_W{unlink_spliced[i]}});
-      spliced_tail_record = spliced_tail_record |
-          (unlink_new_tail_record[i*REC_W+:REC_W] & {REC_W{unlink_spliced[i]}});
+    unlink_spliced = {LANES{1'b0}};
+    for (i = 0; i < SPLICES; i = i + 1) begin
+      unlink_spliced = unlink_spliced | (slot_unlinked[i*LANES+:LANES] & {LANES{splice[i]}});
     end
   end
-
-  always @* begin
-    if (from_unlink) begin
-      before_present     = spliced_present;
-      before_head        = spliced_head;
-      before_head_record = spliced_head_record;
-      before_tail        = spliced_tail;
-      before_tail_record = spliced_tail_record;
-    end else if (from_detach) begin
-      before_present     = detach_present[splice_queue];
-      before_head        = detach_head_cell[splice_queue*CELL_W+:CELL_W];
-      before_head_record = detach_head_record[splice_queue*REC_W+:REC_W];
-      before_tail        = tail_cell_reg[splice_queue];
-      before_tail_record = tail_record_reg[splice_queue*REC_W+:REC_W];
-    end else begin
-      before_present     = present_reg[splice_queue];
-      before_head        = head_cell_reg[splice_queue];
-      before_head_record = head_record_reg[splice_queue*REC_W+:REC_W];
-      before_tail        = tail_cell_reg[splice_queue];
-      before_tail_record = tail_record_reg[splice_queue*REC_W+:REC_W];
-    end
-  end
-
-  wire [SEQ_W-1:0] splice_seq = splice_seq_reg[splice_queue];
-  wire [REC_W-1:0] splice_record = {
-    splice_seq,
-    before_present ? before_tail : {CELL_W{1'b0}},
-    {CELL_W{1'b0}},
-    splice_second_cell,
-    splice_last_cell,
-    splice_first_count,
-    splice_last_count,
-    splice_length
-  };
-  wire [REC_W-1:0] old_tail_record = set_next(before_tail_record, splice_first_cell);
-  wire old_tail_single = one_packet(
-      before_head,
-      before_head_record[SEQ_LSB+:SEQ_W],
-      before_tail,
-      before_tail_record[SEQ_LSB+:SEQ_W]
-  );
-
-  // walkers on the spliced queue
-  reg [LANES-1:0] splice_walked;
-
-  always @* begin
-    for (i = 0; i < LANES; i = i + 1) begin
-      splice_walked[i] = (walk_queue[i*QUEUE_W+:QUEUE_W] == splice_queue);
-    end
-  end
-
-  // the unlink of the same cycle leaves a live tail
-  wire old_tail_evicted = (|(walk_tail_evicted & splice_walked)) && !from_unlink;
-  wire write_old_tail = splice && before_present && !old_tail_single && !old_tail_evicted;
 
   // pending starts
   reg [QUEUES-1:0] granted;
@@ -400,9 +465,11 @@ module sbm_link_queues #(
           (detach_present & detach_apply) | (unlink_hit_present & unlink_hit);
       pending_reg <= (pending_reg & ~detach_apply) | granted;
       detach_wait_reg <= detach_grant;
-      if (splice) begin
-        present_reg[splice_queue]    <= 1'b1;
-        splice_seq_reg[splice_queue] <= splice_seq + 1'b1;
+      for (i = 0; i < SPLICES; i = i + 1) begin
+        if (splice[i]) begin
+          present_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= 1'b1;
+          splice_seq_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_seq[i*SEQ_W+:SEQ_W] + 1'b1;
+        end
       end
     end
   end
@@ -426,22 +493,27 @@ module sbm_link_queues #(
         tail_record_reg[i*REC_W+:REC_W] <= unlink_hit_tail_record[i*REC_W+:REC_W];
       end
     end
-    if (splice) begin
-      tail_cell_reg[splice_queue] <= splice_first_cell;
-      tail_record_reg[splice_queue*REC_W+:REC_W] <= splice_record;
-      if (!before_present) begin
-        head_cell_reg[splice_queue] <= splice_first_cell;
-        head_record_reg[splice_queue*REC_W+:REC_W] <= splice_record;
-      end else begin
-        head_cell_reg[splice_queue] <= before_head;
-        head_record_reg[splice_queue*REC_W+:REC_W] <= old_tail_single ? old_tail_record :
-            before_head_record;
+    for (i = 0; i < SPLICES; i = i + 1) begin
+      if (splice[i]) begin
+        tail_cell_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_first_cell[i*CELL_W+:CELL_W];
+        tail_record_reg[splice_queue[i*QUEUE_W+:QUEUE_W]*REC_W+:REC_W] <=
+            splice_record[i*REC_W+:REC_W];
+        if (!splice_present[i]) begin
+          head_cell_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_first_cell[i*CELL_W+:CELL_W];
+          head_record_reg[splice_queue[i*QUEUE_W+:QUEUE_W]*REC_W+:REC_W] <=
+              splice_record[i*REC_W+:REC_W];
+        end else begin
+          head_cell_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_head[i*CELL_W+:CELL_W];
+          head_record_reg[splice_queue[i*QUEUE_W+:QUEUE_W]*REC_W+:REC_W] <=
+              splice_single[i] ? splice_old_record[i*REC_W+:REC_W] :
+              splice_head_record[i*REC_W+:REC_W];
+        end
       end
     end
   end
 
-  // record banks, writes in order: pred and succ of every lane, old tail
-  localparam PUSHES = 2 * LANES + 1;
+  // record banks, writes in order: pred and succ of every lane, old tails
+  localparam PUSHES = 2 * LANES + SPLICES;
 
   wire [PUSHES-1:0] push;
   wire [PUSHES*CELL_W-1:0] push_cell;
@@ -458,9 +530,9 @@ module sbm_link_queues #(
     end
   endgenerate
 
-  assign push[PUSHES-1] = write_old_tail;
-  assign push_cell[(PUSHES-1)*CELL_W+:CELL_W] = before_tail;
-  assign push_record[(PUSHES-1)*REC_W+:REC_W] = old_tail_record;
+  assign push[PUSHES-1:2*LANES] = write_old_tail;
+  assign push_cell[PUSHES*CELL_W-1:2*LANES*CELL_W] = splice_old_tail;
+  assign push_record[PUSHES*REC_W-1:2*LANES*REC_W] = splice_old_record;
 
   // walk reads wait for room, because an unlink may follow in the next cycle
   wire [LANES-1:0] walk_read_request_room = walk_read_request & {LANES{record_room}};
@@ -503,9 +575,9 @@ module sbm_link_queues #(
     end
   endgenerate
 
-  assign snoop_valid = splice && before_present;
+  assign snoop_valid = splice & splice_present;
   assign snoop_queue = splice_queue;
-  assign snoop_old_tail = before_tail;
+  assign snoop_old_tail = splice_old_tail;
   assign snoop_cell = splice_first_cell;
 
   // head registers for occupancy and the dequeue ports

@@ -32,7 +32,17 @@ module sbm_link_mem_checker #(
     input logic [              3:0] lm_evict_run_valid,
     input logic [              3:0] po_evict_run_ready,
     input logic [ 4*(CELL_W+2)-1:0] lm_evict_run,
-    input logic                     splice
+    input logic [              3:0] beat_valid,
+    input logic [              3:0] beat_pop,
+    input logic [              7:0] build_write_valid,
+    input logic [              7:0] build_write_grant,
+    input logic [     8*CELL_W-1:0] build_write_addr,
+    input logic [              3:0] done_valid,
+    input logic [              3:0] done_take,
+    input logic [             31:0] done_ticket,
+    input logic [              3:0] commit_busy,
+    input logic [              3:0] splice,
+    input logic [             23:0] splice_queue
 );
 
   localparam int LANES = 4;
@@ -161,7 +171,8 @@ module sbm_link_mem_checker #(
     assert property (dq_read_valid[port] |-> ##[0:15] lm_read_ready[port]);
   end
 
-  // a packet is spliced within the splice bound of its last beat, tickets in order
+  // a packet is spliced within the splice bound of its last beat, measured from
+  // the oldest last beat not yet spliced
   longint cycle = 0;
   longint ticket_cycle[$];
   longint splice_longest = 0;
@@ -171,13 +182,15 @@ module sbm_link_mem_checker #(
     if (!rst_n) begin
       ticket_cycle.delete();
     end else begin
-      if (splice) begin
-        a_splice_ticket : assert (ticket_cycle.size() != 0);
-        if (ticket_cycle.size() != 0) begin
-          longint waited;
-          waited = cycle - ticket_cycle.pop_front();
-          a_splice_bound : assert (waited <= `SBM_START_SPLICE_BOUND);
-          if (waited > splice_longest) splice_longest = waited;
+      for (int slot = 0; slot < 4; slot++) begin
+        if (splice[slot]) begin
+          a_splice_ticket : assert (ticket_cycle.size() != 0);
+          if (ticket_cycle.size() != 0) begin
+            longint waited;
+            waited = cycle - ticket_cycle.pop_front();
+            a_splice_bound : assert (waited <= `SBM_START_SPLICE_BOUND);
+            if (waited > splice_longest) splice_longest = waited;
+          end
         end
       end
       for (int pipe = 0; pipe < 4; pipe++) begin
@@ -192,13 +205,52 @@ module sbm_link_mem_checker #(
   for (genvar pipe = 0; pipe < 4; pipe++) begin : g_pipe
     a_append_room :
     assert property (tr_append_valid[pipe] |-> lm_append_ready[pipe]);
+
+    // a builder takes a whole beat a cycle while its ports and finished slot are free
+    a_beat_taken :
+    assert property (beat_valid[pipe] && !(|build_write_valid[2*pipe+:2]) && !done_valid[pipe]
+        |-> beat_pop[pipe]);
+    a_pop_valid :
+    assert property (beat_pop[pipe] |-> beat_valid[pipe]);
+
+    // run writes hold until granted
+    for (genvar port = 0; port < 2; port++) begin : g_port
+      a_write_held :
+      assert property (build_write_valid[2*pipe+port] && !build_write_grant[2*pipe+port] |=>
+          build_write_valid[2*pipe+port] &&
+          $stable(build_write_addr[(2*pipe+port)*CELL_W+:CELL_W]));
+      a_write_granted :
+      assert property (build_write_grant[2*pipe+port] |-> build_write_valid[2*pipe+port]);
+    end
+
+    // a finished packet holds until taken, and is taken with no write left
+    a_done_held :
+    assert property (done_valid[pipe] && !done_take[pipe] |=> done_valid[pipe] &&
+        $stable(done_ticket[pipe*8+:8]));
+    a_take_done :
+    assert property (done_take[pipe] |-> done_valid[pipe] && !(|build_write_valid[2*pipe+:2]));
+  end
+
+  // the packets spliced in one cycle are on distinct queues, from busy slots
+  a_splice_busy :
+  assert property ((splice & ~commit_busy) == '0);
+  a_take_free :
+  assert property (|done_take |-> (commit_busy & ~splice) == '0);
+
+  for (genvar slot = 0; slot < 4; slot++) begin : g_slot
+    for (genvar other = slot + 1; other < 4; other++) begin : g_other
+      a_splice_queues_apart :
+      assert property (commit_busy[slot] && commit_busy[other] |->
+          splice_queue[slot*6+:6] != splice_queue[other*6+:6]);
+    end
   end
 
 endmodule
 
 module sbm_link_queues_checker #(
-    parameter CELL_W = 16,
-    parameter BANK_W = 4
+    parameter CELL_W  = 16,
+    parameter BANK_W  = 4,
+    parameter SPLICES = 4
 ) (
     input logic        clk,
     input logic        rst_n,
@@ -212,10 +264,9 @@ module sbm_link_queues_checker #(
     input logic [63:0] detach_grant,
     input logic [ 3:0] unlink,
     input logic [23:0] walk_queue,
-    input logic [ 8:0] push,
-    input logic [9*CELL_W-1:0] push_cell,
-    input logic        splice,
-    input logic [ 5:0] splice_queue,
+    input logic [8+SPLICES-1:0] push,
+    input logic [(8+SPLICES)*CELL_W-1:0] push_cell,
+    input logic [SPLICES-1:0] splice,
     input logic [ 7:0] occ_start_valid,
     input logic [47:0] occ_start_queue
 );
@@ -273,6 +324,17 @@ module sbm_link_queues_checker #(
   function automatic logic [BANK_W-1:0] bank_of(input logic [CELL_W-1:0] address);
     return address[`SBM_CHUNK_SHIFT+:BANK_W];
   endfunction
+
+  // the old tails of one cycle's splices go to distinct banks
+  for (genvar slot = 0; slot < SPLICES; slot++) begin : g_splice
+    a_push_spliced :
+    assert property (push[8+slot] |-> splice[slot]);
+    for (genvar other = slot + 1; other < SPLICES; other++) begin : g_other
+      a_splice_banks_apart :
+      assert property (push[8+slot] && push[8+other] |->
+          bank_of(push_cell[(8+slot)*CELL_W+:CELL_W]) != bank_of(push_cell[(8+other)*CELL_W+:CELL_W]));
+    end
+  end
 
   // a head is offered only when it is the queue's settled oldest packet
   a_head_valid :
@@ -460,8 +522,9 @@ bind sbm_link_mem sbm_link_mem_checker #(
 ) u_checker (.*);
 
 bind sbm_link_queues sbm_link_queues_checker #(
-    .CELL_W(CELL_W),
-    .BANK_W(BANK_W)
+    .CELL_W (CELL_W),
+    .BANK_W (BANK_W),
+    .SPLICES(SPLICES)
 ) u_queues_checker (.*);
 
 bind sbm_link_walk sbm_link_walk_checker #(.CELL_W(CELL_W)) u_walk_checker (.*);

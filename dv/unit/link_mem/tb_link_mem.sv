@@ -6,6 +6,7 @@ module tb_link_mem;
   localparam FREE_W = CELL_W + 2;
   localparam MAX_PACKETS = 1024;
   localparam QUEUES = 64;
+  localparam SPLICES = 4;
 
   logic                  clk = 1'b0;
   logic                  rst_n = 1'b0;
@@ -175,7 +176,7 @@ module tb_link_mem;
   // the run ram banks alone, for directed bank tests
   localparam BANK_W = 4;
   localparam BANKS = 1 << BANK_W;
-  localparam WRITERS = 4;
+  localparam WRITERS = 8;
   localparam READERS = 12;
   localparam CLIENTS = WRITERS + READERS;
 
@@ -306,6 +307,8 @@ module tb_link_mem;
   // knobs
   int new_rate = 0;
   int beat_rate = 80;
+  int pair_rate = 50;
+  int alloc_mode = -1;
   int start_rate = 0;
   int claim_rate = 0;
   int stall_rate = 0;
@@ -313,6 +316,7 @@ module tb_link_mem;
   int read_rate = 80;
   int queue_set[$] = '{0, 1, 2, 9, 17, 26, 35, 44, 53, 63};
   int committed = 0;
+  int splices_parallel = 0;
   int started = 0;
   int evicted = 0;
   int beyond_evicted = 0;
@@ -354,7 +358,7 @@ module tb_link_mem;
   // mixed placement: scattered cells, contiguous chunks, newest returns first
   function automatic void allocate(int id, int cells);
     int start = $urandom_range(NUM_CELLS - 1);
-    int mode = $urandom_range(2);
+    int mode = (alloc_mode >= 0) ? alloc_mode : $urandom_range(2);
     int slot;
     if (mode == 1) begin
       for (int tries = 0; tries < 4 * NUM_CELLS && packet_cells[id].size() < cells; tries++) begin
@@ -628,7 +632,7 @@ module tb_link_mem;
           ) < beat_rate) begin
         int id = pipe_todo[pipe][0];
         int left = cells_of(id) - pipe_pos[pipe];
-        int count = (left >= 2 && $urandom_range(1)) ? 2 : 1;
+        int count = (left >= 2 && $urandom_range(99) < pair_rate) ? 2 : 1;
         tr_append_valid[pipe] = 1'b1;
         tr_append_count[pipe*2+:2] = count;
         tr_append_cell0[pipe*CELL_W+:CELL_W] = packet_cells[id][pipe_pos[pipe]];
@@ -726,20 +730,29 @@ module tb_link_mem;
     if ($countones(dut.link_grant) > 1) link_parallel++;
     if ($countones(dut.link_grant) > link_widest) link_widest = $countones(dut.link_grant);
 
-    // splices in commit order
-    if (dut.splice) begin
-      check(commit_order.size() != 0, "splice with nothing committed");
-      if (commit_order.size() != 0) begin
-        int id = commit_order.pop_front();
-        check(dut.splice_queue == packet_queue[id], $sformatf(
-              "splice queue %0d, expected %0d", dut.splice_queue, packet_queue[id]));
-        check(dut.splice_first_cell == packet_cells[id][0], $sformatf(
-              "splice first cell %0d, expected %0d", dut.splice_first_cell, packet_cells[id][0]));
-        check(packet_seq[id] == spliced_count[packet_queue[id]] % 65536, $sformatf(
-              "packet %0d spliced out of order in queue %0d", id, packet_queue[id]));
-        spliced_count[packet_queue[id]]++;
-        if (packet_state[id] == ST_SENT) packet_state[id] = ST_SPLICED;
-        committed++;
+    // Splices in commit order on every queue. The packets of one group come
+    // from the four oldest commits, on distinct queues, in any order.
+    if ($countones(dut.splice) > 1) splices_parallel++;
+    for (int slot = 0; slot < SPLICES; slot++) begin
+      if (dut.splice[slot]) begin
+        int queue = dut.splice_queue[slot*6+:6];
+        int first = dut.splice_first_cell[slot*CELL_W+:CELL_W];
+        int found = -1;
+        for (int index = 0; index < commit_order.size() && index < SPLICES; index++) begin
+          int id = commit_order[index];
+          if (found < 0 && packet_queue[id] == queue && packet_cells[id][0] == first) found = index;
+        end
+        check(found >= 0, $sformatf(
+              "splice of cell %0d on queue %0d is not among the four oldest commits", first, queue));
+        if (found >= 0) begin
+          int id = commit_order[found];
+          commit_order.delete(found);
+          check(packet_seq[id] == spliced_count[queue] % 65536, $sformatf(
+                "packet %0d spliced out of order in queue %0d", id, queue));
+          spliced_count[queue]++;
+          if (packet_state[id] == ST_SENT) packet_state[id] = ST_SPLICED;
+          committed++;
+        end
       end
     end
 
@@ -1155,7 +1168,7 @@ module tb_link_mem;
       end
     end
     for (int bank = 0; bank < BANKS; bank++) if (banks_asked[bank] > 1) bank_conflicts++;
-    if (asked == CLIENTS && granted == '1) bank_full_cycles++;
+    if (asked == BANKS && $countones(granted) == BANKS) bank_full_cycles++;
     #1;
     bank_request = bank_request & ~granted;
   endtask
@@ -1187,11 +1200,13 @@ module tb_link_mem;
       end
     end
 
-    // every client in one cycle, on sixteen different banks
+    // sixteen clients in one cycle, on sixteen different banks
     for (int round = 0; round < 32; round++) begin
       int first_bank = $urandom_range(BANKS - 1);
-      for (int client = 0; client < CLIENTS; client++) begin
-        int bank = (first_bank + client) % BANKS;
+      int first_client = $urandom_range(CLIENTS - 1);
+      for (int index = 0; index < BANKS; index++) begin
+        int client = (first_client + index) % CLIENTS;
+        int bank = (first_bank + index) % BANKS;
         if (client < WRITERS) bank_request_set(client, cell_in_bank(bank, $urandom_range(15)));
         else bank_request_set(client, bank_written_cell(bank));
       end
@@ -1199,7 +1214,7 @@ module tb_link_mem;
       check(bank_request == '0, $sformatf("round %0d: not every client went in one cycle", round));
       while (bank_request != '0) bank_clock();
     end
-    check(bank_full_cycles == 32, $sformatf("%0d of 32 cycles granted every client",
+    check(bank_full_cycles == 32, $sformatf("%0d of 32 cycles granted sixteen clients",
                                             bank_full_cycles));
 
     // same-bank bursts: one grant a cycle, every client within sixteen cycles
@@ -1405,7 +1420,47 @@ module tb_link_mem;
       settle(2000);
       $display("64 one-cell packets from four pipes spliced in %0d cycles", cycle - begin_cycle);
       check(committed - spliced_before == 64, "burst of one-cell packets spliced");
+      check(cycle - begin_cycle <= 40, $sformatf(
+            "64 one-cell packets took %0d cycles, more than 40 at four a cycle", cycle - begin_cycle));
       beat_rate = 80;
+      drain();
+    end
+
+    // two addresses a cycle per pipe: two-address beats back to back into every
+    // builder, on cells in chunk order as after the sweep and on scattered cells
+    for (int mode = 0; mode <= 1; mode++) begin
+      longint begin_cycle;
+      longint last_cycle;
+      int cells_sent;
+      beat_rate  = 100;
+      pair_rate  = 100;
+      alloc_mode = mode;
+      for (int pipe = 0; pipe < 4; pipe++) begin
+        for (int i = 0; i < 3; i++) void'(new_packet(pipe, queue_set[(pipe * 3 + i) % 10], 18));
+      end
+      cells_sent  = 0;
+      begin_cycle = cycle;
+      last_cycle  = cycle;
+      while (cycle - begin_cycle < 2000 &&
+             pipe_todo[0].size() + pipe_todo[1].size() + pipe_todo[2].size() + pipe_todo[3].size() != 0) begin
+        step(1);
+        for (int pipe = 0; pipe < 4; pipe++) begin
+          if (tr_append_valid[pipe]) cells_sent += tr_append_count[pipe*2+:2];
+        end
+        last_cycle = cycle;
+      end
+      $display("%0s cells: %0d addresses in %0d cycles, %0.3f a cycle per pipe",
+               (mode == 0) ? "chunk-order" : "scattered", cells_sent, last_cycle - begin_cycle,
+               real'(cells_sent) / (4.0 * real'(last_cycle - begin_cycle)));
+      if (mode == 0) begin
+        check(real'(cells_sent) >= 1.9 * 4.0 * real'(last_cycle - begin_cycle), $sformatf(
+              "chunk-order cells took %0d cycles for %0d addresses, below 1.9 a cycle per pipe",
+              last_cycle - begin_cycle, cells_sent));
+      end
+      settle(2000);
+      beat_rate  = 80;
+      pair_rate  = 50;
+      alloc_mode = -1;
       drain();
     end
 
