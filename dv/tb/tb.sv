@@ -11,7 +11,8 @@ module tb #(
   localparam int NUM_PORTS = 8;
   localparam int NUM_QUEUES = 64;
   localparam int QUEUE_BITS = $clog2(NUM_QUEUES);
-  localparam int RECORD_WRITES = 2 * NUM_PIPES + 1;
+  localparam int SPLICES = 4;
+  localparam int RECORD_WRITES = 2 * NUM_PIPES + SPLICES;
   localparam int MAX_CELLS = 72;
   localparam int MAX_LENGTH = 9216;
   localparam int VERDICT_LATENCY = 4;
@@ -1377,11 +1378,12 @@ module tb #(
     int address;
     int writer;
     if (rst_n) begin
-      // two writes a lane (predecessor, successor), then the splice's old tail
+      // two writes a lane (predecessor, successor), then the old tail of each splice
       for (int slot = 0; slot < RECORD_WRITES; slot++) begin
         if (dut.link_mem.u_queues.u_records.push[slot]) begin
           address = dut.link_mem.u_queues.u_records.push_cell[slot*CELL_W+:CELL_W];
-          writer = (slot == RECORD_WRITES - 1) ? dut.link_mem.u_queues.splice_queue :
+          writer = (slot >= 2 * NUM_PIPES) ?
+              dut.link_mem.u_queues.splice_queue[(slot-2*NUM_PIPES)*QUEUE_BITS+:QUEUE_BITS] :
               dut.link_mem.u_queues.walk_queue[slot/2*QUEUE_BITS+:QUEUE_BITS];
           if (cell_state[address] != CELL_FREE && packets[cell_owner[address]].queue != writer)
             check(0, $sformatf(

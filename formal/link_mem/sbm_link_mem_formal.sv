@@ -27,7 +27,8 @@ module sbm_link_mem_formal #(
   localparam int CELLS = NUM_CELLS;
   localparam int LANES = 4;
   localparam int READERS = LANES + 2;
-  localparam int PUSHES = 2 * LANES + 1;
+  localparam int SPLICES = 4;
+  localparam int PUSHES = 2 * LANES + SPLICES;
   localparam int LEN_W = `SBM_LEN_W;
   localparam int SEQ_W = `SBM_SEQ_W;
   localparam int GHOST_SEQ_W = 5;
@@ -283,9 +284,9 @@ module sbm_link_mem_formal #(
   );
 
   // internal state of the unit
-  wire                splice = dut.splice;
-  wire [         5:0] splice_queue = dut.splice_queue;
-  wire [  CELL_W-1:0] splice_cell = dut.splice_first_cell;
+  wire [ SPLICES-1:0] splice = dut.splice;
+  wire [SPLICES*6-1:0] splice_queue = dut.splice_queue;
+  wire [SPLICES*CELL_W-1:0] splice_cell = dut.splice_first_cell;
   wire [        63:0] present = dut.u_queues.present_reg;
   wire [        63:0] pending = dut.u_queues.pending_reg;
   wire [        63:0] detach_apply = dut.u_queues.detach_apply;
@@ -556,9 +557,13 @@ module sbm_link_mem_formal #(
       commit_count[0] <= commits[0];
       commit_count[1] <= commits[1];
 
-      if (splice) begin
-        packet_state[splice_cell] <= PACKET_SPLICED;
-        splice_count[splice_queue==QUEUE_B] <= splice_count[splice_queue==QUEUE_B] + 1'b1;
+      // splices of one cycle are on distinct queues
+      for (int slot = 0; slot < SPLICES; slot++) begin
+        if (splice[slot]) begin
+          packet_state[splice_cell[slot*CELL_W+:CELL_W]] <= PACKET_SPLICED;
+          splice_count[splice_queue[slot*6+:6]==QUEUE_B] <=
+              splice_count[splice_queue[slot*6+:6]==QUEUE_B] + 1'b1;
+        end
       end
 
       // starts
@@ -645,11 +650,18 @@ module sbm_link_mem_formal #(
     if (!init_reg && rst_n) begin
 `ifdef CHECK_ORDER
       // splices in commit order, each packet once
-      if (splice) begin
-        assert (splice_queue == QUEUE_A || splice_queue == QUEUE_B);
-        assert (packet_state[splice_cell] == PACKET_SENT);
-        assert (queue_of(packet_queue[splice_cell]) == splice_queue);
-        assert (packet_seq[splice_cell] == splice_count[splice_queue==QUEUE_B]);
+      for (int slot = 0; slot < SPLICES; slot++) begin
+        if (splice[slot]) begin
+          assert (splice_queue[slot*6+:6] == QUEUE_A || splice_queue[slot*6+:6] == QUEUE_B);
+          assert (packet_state[splice_cell[slot*CELL_W+:CELL_W]] == PACKET_SENT);
+          assert (queue_of(packet_queue[splice_cell[slot*CELL_W+:CELL_W]]) ==
+                  splice_queue[slot*6+:6]);
+          assert (packet_seq[splice_cell[slot*CELL_W+:CELL_W]] ==
+                  splice_count[splice_queue[slot*6+:6]==QUEUE_B]);
+          for (int other = slot + 1; other < SPLICES; other++) begin
+            assert (!splice[other] || splice_queue[other*6+:6] != splice_queue[slot*6+:6]);
+          end
+        end
       end
 
       // a start takes the oldest listed packet
@@ -803,9 +815,9 @@ module sbm_link_mem_formal #(
 
   always @* begin
     if (!init_reg && rst_n) begin
-      cover (splice && (|unlink_spliced));
-      cover (splice && detach_apply[splice_queue]);
-      cover (splice && (|detach_apply) && (|unlink));
+      cover ((|splice) && (|unlink_spliced));
+      cover (splice[0] && detach_apply[splice_queue[5:0]]);
+      cover ((|splice) && (|detach_apply) && (|unlink));
       cover (|(unlink_spliced & succ_is_tail));
       cover ((unlink & (unlink - 1'b1)) != '0);
       for (int lane = 0; lane < LANES; lane++) begin

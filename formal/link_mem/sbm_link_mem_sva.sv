@@ -38,9 +38,9 @@ module sbm_link_mem_sva #(
     input logic [  4*CELL_W-1:0] lm_evict_packet_cell,
     input logic [          27:0] lm_evict_packet_cells,
 
-    input logic              splice,
-    input logic [       5:0] splice_queue,
-    input logic [CELL_W-1:0] splice_first_cell,
+    input logic [         3:0] splice,
+    input logic [        23:0] splice_queue,
+    input logic [4*CELL_W-1:0] splice_first_cell,
 
     input logic [        63:0] present,
     input logic [        63:0] pending,
@@ -54,9 +54,9 @@ module sbm_link_mem_sva #(
     input logic [ 3:0] unlink,
     input logic [23:0] unlink_queue,
 
-    input logic [        8:0] record_push,
-    input logic [9*CELL_W-1:0] push_cell,
-    input logic [ 9*REC_W-1:0] push_record,
+    input logic [        11:0] record_push,
+    input logic [12*CELL_W-1:0] push_cell,
+    input logic [ 12*REC_W-1:0] push_record,
     input logic [         3:0] unlink_request,
     input logic [         3:0] unlink_grant,
     input logic [         3:0] read_held,
@@ -153,6 +153,7 @@ module sbm_link_mem_sva #(
   int                meet_splice_detach = 0;
   int                meet_all = 0;
   int                unlinks_together = 0;
+  int                splices_together = 0;
   int                walks_together = 0;
   int                evictions_together = 0;
   int                unlinks_held = 0;
@@ -300,11 +301,18 @@ module sbm_link_mem_sva #(
       end
       commit_count <= commits;
 
-      if (splice) begin
-        packet_state[splice_first_cell] <= PACKET_SPLICED;
-        splice_count[splice_queue] <= splice_count[splice_queue] + 1'b1;
-        listed[splice_queue].push_back(splice_first_cell);
-        touched[splice_queue] = 1'b1;
+      // splices of one cycle are on distinct queues
+      for (int slot = 0; slot < 4; slot++) begin
+        if (splice[slot]) begin
+          logic [5:0] queue;
+          logic [CELL_W-1:0] first;
+          queue = splice_queue[slot*6+:6];
+          first = splice_first_cell[slot*CELL_W+:CELL_W];
+          packet_state[first] <= PACKET_SPLICED;
+          splice_count[queue] <= splice_count[queue] + 1'b1;
+          listed[queue].push_back(first);
+          touched[queue] = 1'b1;
+        end
       end
 
       // starts
@@ -361,7 +369,7 @@ module sbm_link_mem_sva #(
       end
 
       // record writes as queued, in queue order
-      for (int slot = 0; slot < 9; slot++) begin
+      for (int slot = 0; slot < 12; slot++) begin
         if (record_push[slot]) begin
           shadow_record[push_cell[slot*CELL_W+:CELL_W]]  <= push_record[slot*REC_W+:REC_W];
           shadow_written[push_cell[slot*CELL_W+:CELL_W]] <= 1'b1;
@@ -402,11 +410,15 @@ module sbm_link_mem_sva #(
       end
 
       // counts
-      for (int lane = 0; lane < LANES; lane++) begin
-        if (splice && unlink[lane] && splice_queue == unlink_queue[lane*6+:6]) meet_splice_unlink++;
+      for (int slot = 0; slot < 4; slot++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (splice[slot] && unlink[lane] && splice_queue[slot*6+:6] == unlink_queue[lane*6+:6])
+            meet_splice_unlink++;
+        end
+        if (splice[slot] && detach_apply[splice_queue[slot*6+:6]]) meet_splice_detach++;
       end
-      if (splice && detach_apply[splice_queue]) meet_splice_detach++;
-      if (splice && (|detach_apply) && (|unlink)) meet_all++;
+      if ((|splice) && (|detach_apply) && (|unlink)) meet_all++;
+      if ($countones(splice) > 1) splices_together++;
       if ($countones(unlink) > 1) unlinks_together++;
       if ($countones(walk_open) > 1) walks_together++;
       if ($countones(lm_evict_packet_valid) > 1) evictions_together++;
@@ -532,12 +544,22 @@ module sbm_link_mem_sva #(
   end
 
   // splices in commit order, each packet once
-  a_splice_sent :
-  assert property (splice |-> packet_state[splice_first_cell] == PACKET_SENT &&
-      packet_queue[splice_first_cell] == splice_queue);
+  for (genvar slot = 0; slot < 4; slot++) begin : g_splice
+    a_splice_sent :
+    assert property (splice[slot] |->
+        packet_state[splice_first_cell[slot*CELL_W+:CELL_W]] == PACKET_SENT &&
+        packet_queue[splice_first_cell[slot*CELL_W+:CELL_W]] == splice_queue[slot*6+:6]);
 
-  a_splice_order :
-  assert property (splice |-> packet_seq[splice_first_cell] == splice_count[splice_queue]);
+    a_splice_order :
+    assert property (splice[slot] |-> packet_seq[splice_first_cell[slot*CELL_W+:CELL_W]] ==
+        splice_count[splice_queue[slot*6+:6]]);
+
+    for (genvar other = slot + 1; other < 4; other++) begin : g_other
+      a_splice_queues_apart :
+      assert property (splice[slot] && splice[other] |->
+          splice_queue[slot*6+:6] != splice_queue[other*6+:6]);
+    end
+  end
 
   // runs, events and the unlink belong to the open walk of their lane
   for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
@@ -634,12 +656,13 @@ module sbm_link_mem_sva #(
     $display("link memory checker: %0d unlinks held behind another, %0d successor reads held",
              unlinks_held, reads_held);
     $display("link memory checker: %0d cycles with two or more unlinks", unlinks_together);
+    $display("link memory checker: %0d cycles with two or more splices", splices_together);
     $display("link memory checker: %0d cycles with two or more record reads of walkers",
              reads_together);
     $display("link memory checker: at most %0d evictions in one cycle", evictions_most);
     if (walks < 100 || evictions < 100 || meet_splice_unlink < 10 || meet_splice_detach < 10 ||
         meet_all < 1 || walks_together < 100 || evictions_together < 10 || unlinks_held < 10 ||
-        reads_held < 10 || reads_together < 10 || unlinks_together < 10)
+        reads_held < 10 || reads_together < 10 || unlinks_together < 10 || splices_together < 10)
       $error("link memory checker: too few walks, evictions or meetings");
   end
 
