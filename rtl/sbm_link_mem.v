@@ -247,67 +247,101 @@ module sbm_link_mem #(
   assign lm_read_valid = link_read_valid[LINK_READERS-1:LANES];
   assign lm_read_data = link_read_data[LINK_READERS*RUN_W-1:LANES*RUN_W];
 
-  // Commits go in ticket order, up to four packets a cycle. Slot k takes the
-  // packet holding ticket t + k, once its builder has no write left, and the
-  // slots fill in order up to the first missing ticket or repeated queue, so
-  // the packets spliced together are on distinct queues.
-  wire [         SPLICES-1:0] commit_busy;
-  wire [         SPLICES-1:0] splice;
-  reg  [        TICKET_W-1:0] commit_ticket_reg;
-  reg  [SPLICES*TICKET_W-1:0] slot_ticket;
-  reg  [   SPLICES*PIPES-1:0] slot_match;
-  reg  [ SPLICES*QUEUE_W-1:0] slot_queue;
-  reg  [         SPLICES-1:0] slot_take;
-  reg  [          SLOT_W-1:0] slot_taken;
-  reg  [           PIPES-1:0] take_pipes;
+  // Commits go in ticket order, up to four packets a cycle, into four slots
+  // spliced independently. Pick k is the packet holding ticket t + k, once its
+  // builder has no write left, and the picks are taken in order up to the
+  // first missing ticket, a queue repeated among the picks or held in a slot,
+  // or the last free slot, so the packets in the slots are on distinct queues.
+  wire [        SPLICES-1:0] commit_busy;
+  wire [        SPLICES-1:0] splice;
+  reg  [        SPLICES-1:0] commit_waiting_reg;
+  reg  [       TICKET_W-1:0] commit_ticket_reg;
+  reg  [  SPLICES*PIPES-1:0] pick_match;
+  reg  [SPLICES*QUEUE_W-1:0] pick_queue;
+  reg  [        SPLICES-1:0] pick_take;
+  reg  [         SLOT_W-1:0] pick_count;
+  reg  [          PIPES-1:0] take_pipes;
+  reg  [        SPLICES-1:0] slot_take;
+  reg  [  SPLICES*PIPES-1:0] slot_match;
+  reg  [SPLICES*QUEUE_W-1:0] slot_queue;
+  wire [SPLICES*QUEUE_W-1:0] splice_queue;
 
-  // a new group starts once every slot of the last one is spliced
-  wire                        commit_free = &(~commit_busy | splice);
+  wire [        SPLICES-1:0] slot_free = ~commit_busy | splice;
+  wire [        SPLICES-1:0] slot_held = commit_busy & ~splice;
 
   always @* begin : group
-    integer slot_index;
+    integer pick_index;
     integer pipe_index;
-    integer older;
+    integer other;
+    reg [TICKET_W-1:0] ticket;
+    reg [SLOT_W-1:0] free_count;
+    reg [SLOT_W-1:0] rank;
     reg repeated;
+
+    free_count = {SLOT_W{1'b0}};
+    for (other = 0; other < SPLICES; other = other + 1) begin
+      free_count = free_count + {{(SLOT_W - 1) {1'b0}}, slot_free[other]};
+    end
+
     take_pipes = {PIPES{1'b0}};
-    slot_taken = {SLOT_W{1'b0}};
-    for (slot_index = 0; slot_index < SPLICES; slot_index = slot_index + 1) begin
-      slot_ticket[slot_index*TICKET_W+:TICKET_W] = commit_ticket_reg + slot_index[TICKET_W-1:0];
-      slot_queue[slot_index*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
+    pick_count = {SLOT_W{1'b0}};
+    for (pick_index = 0; pick_index < SPLICES; pick_index = pick_index + 1) begin
+      ticket = commit_ticket_reg + pick_index[TICKET_W-1:0];
+      pick_queue[pick_index*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
       for (pipe_index = 0; pipe_index < PIPES; pipe_index = pipe_index + 1) begin
-        slot_match[slot_index*PIPES+pipe_index] = done_valid[pipe_index] &&
+        pick_match[pick_index*PIPES+pipe_index] = done_valid[pipe_index] &&
             !(|build_write_valid[2*pipe_index+:2]) &&
-            (done_ticket[pipe_index*TICKET_W+:TICKET_W] ==
-            slot_ticket[slot_index*TICKET_W+:TICKET_W]);
-        slot_queue[slot_index*QUEUE_W+:QUEUE_W] = slot_queue[slot_index*QUEUE_W+:QUEUE_W] |
+            (done_ticket[pipe_index*TICKET_W+:TICKET_W] == ticket);
+        pick_queue[pick_index*QUEUE_W+:QUEUE_W] = pick_queue[pick_index*QUEUE_W+:QUEUE_W] |
             (done_queue[pipe_index*QUEUE_W+:QUEUE_W] &
-            {QUEUE_W{slot_match[slot_index*PIPES+pipe_index]}});
+            {QUEUE_W{pick_match[pick_index*PIPES+pipe_index]}});
       end
       repeated = 1'b0;
-      for (older = 0; older < slot_index; older = older + 1) begin
-        repeated = repeated || (slot_queue[older*QUEUE_W+:QUEUE_W] ==
-            slot_queue[slot_index*QUEUE_W+:QUEUE_W]);
+      for (other = 0; other < SPLICES; other = other + 1) begin
+        if (other < pick_index) begin
+          repeated = repeated || (pick_queue[other*QUEUE_W+:QUEUE_W] ==
+              pick_queue[pick_index*QUEUE_W+:QUEUE_W]);
+        end
+        repeated = repeated || (slot_held[other] &&
+            (splice_queue[other*QUEUE_W+:QUEUE_W] == pick_queue[pick_index*QUEUE_W+:QUEUE_W]));
       end
-      slot_take[slot_index] = (|slot_match[slot_index*PIPES+:PIPES]) && !repeated &&
-          ((slot_index == 0) ? commit_free : slot_take[slot_index-1]);
-      if (slot_take[slot_index]) begin
-        take_pipes = take_pipes | slot_match[slot_index*PIPES+:PIPES];
-        slot_taken = slot_taken + 1'b1;
+      pick_take[pick_index] = (|pick_match[pick_index*PIPES+:PIPES]) && !repeated &&
+          (pick_index < free_count) && ((pick_index == 0) || pick_take[pick_index-1]);
+      if (pick_take[pick_index]) begin
+        take_pipes = take_pipes | pick_match[pick_index*PIPES+:PIPES];
+        pick_count = pick_count + 1'b1;
       end
+    end
+
+    // the free slots take the picks in slot order
+    rank = {SLOT_W{1'b0}};
+    for (other = 0; other < SPLICES; other = other + 1) begin
+      slot_take[other] = 1'b0;
+      slot_match[other*PIPES+:PIPES] = {PIPES{1'b0}};
+      slot_queue[other*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
+      for (pick_index = 0; pick_index < SPLICES; pick_index = pick_index + 1) begin
+        if (slot_free[other] && (rank == pick_index[SLOT_W-1:0])) begin
+          slot_take[other] = pick_take[pick_index];
+          slot_match[other*PIPES+:PIPES] = pick_match[pick_index*PIPES+:PIPES];
+          slot_queue[other*QUEUE_W+:QUEUE_W] = pick_queue[pick_index*QUEUE_W+:QUEUE_W];
+        end
+      end
+      rank = rank + {{(SLOT_W - 1) {1'b0}}, slot_free[other]};
     end
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      commit_ticket_reg <= {TICKET_W{1'b0}};
+      commit_ticket_reg  <= {TICKET_W{1'b0}};
+      commit_waiting_reg <= {SPLICES{1'b0}};
     end else begin
-      commit_ticket_reg <= commit_ticket_reg + {{(TICKET_W - SLOT_W) {1'b0}}, slot_taken};
+      commit_ticket_reg  <= commit_ticket_reg + {{(TICKET_W - SLOT_W) {1'b0}}, pick_count};
+      commit_waiting_reg <= slot_held;
     end
   end
 
   assign done_take = take_pipes;
 
-  wire [SPLICES*QUEUE_W-1:0] splice_queue;
   wire [ SPLICES*CELL_W-1:0] splice_first_cell;
   wire [ SPLICES*CELL_W-1:0] splice_second_cell;
   wire [ SPLICES*CELL_W-1:0] splice_last_cell;
@@ -620,6 +654,7 @@ module sbm_link_mem #(
       .occ_start_queue    (occ_start_queue),
       .po_queue_busy      (po_queue_busy),
       .splice_valid       (commit_busy),
+      .splice_waiting     (commit_waiting_reg),
       .splice             (splice),
       .splice_queue       (splice_queue),
       .splice_first_cell  (splice_first_cell),

@@ -15,6 +15,7 @@ module sbm_link_queues #(
     input wire [`SBM_QUEUES-1:0] po_queue_busy,
 
     input  wire [                 SPLICES-1:0] splice_valid,
+    input  wire [                 SPLICES-1:0] splice_waiting,
     output wire [                 SPLICES-1:0] splice,
     input  wire [    SPLICES*`SBM_QUEUE_W-1:0] splice_queue,
     input  wire [          SPLICES*CELL_W-1:0] splice_first_cell,
@@ -288,9 +289,10 @@ module sbm_link_queues #(
   end
 
   // Splices of one cycle are on distinct queues, each after the tail left by
-  // this cycle's head advance and unlink on its queue. A splice whose old tail
-  // record falls on the bank of an older splice's waits a cycle, so a bank
-  // takes at most one splice write a cycle.
+  // this cycle's head advance and unlink on its queue. A bank takes at most one
+  // splice write a cycle. Where old tails share a bank, a slot that already
+  // waited goes first, then the lower slot, so no slot waits more than three
+  // cycles with room.
   wire [       SPLICES-1:0] splice_present;
   wire [SPLICES*CELL_W-1:0] splice_head;
   wire [ SPLICES*REC_W-1:0] splice_head_record;
@@ -411,22 +413,22 @@ module sbm_link_queues #(
       assign old_tail_bank[slot*BANK_W+:BANK_W] = before_tail[CHUNK_SHIFT+:BANK_W];
       assign slot_unlinked[slot*LANES+:LANES] = unlinked;
 
-      if (slot == 0) begin : g_lead
-        assign splice_defer[slot] = 1'b0;
-      end else begin : g_follow
-        reg meets;
+      reg meets;
 
-        always @* begin : older
-          integer index;
-          meets = 1'b0;
-          for (index = 0; index < slot; index = index + 1) begin
-            meets = meets | (old_tail_push[index] &&
-                (old_tail_bank[index*BANK_W+:BANK_W] == old_tail_bank[slot*BANK_W+:BANK_W]));
+      always @* begin : ahead
+        integer index;
+        meets = 1'b0;
+        for (index = 0; index < SPLICES; index = index + 1) begin
+          if (((splice_waiting[index] && !splice_waiting[slot]) ||
+              ((splice_waiting[index] == splice_waiting[slot]) && (index < slot))) &&
+              old_tail_push[index] &&
+              (old_tail_bank[index*BANK_W+:BANK_W] == old_tail_bank[slot*BANK_W+:BANK_W])) begin
+            meets = 1'b1;
           end
         end
-
-        assign splice_defer[slot] = old_tail_push[slot] && meets;
       end
+
+      assign splice_defer[slot] = old_tail_push[slot] && meets;
 
       assign splice[slot] = splice_valid[slot] && record_room && !splice_defer[slot];
       assign write_old_tail[slot] = splice[slot] && old_tail_push[slot];

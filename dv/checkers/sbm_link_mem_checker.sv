@@ -41,6 +41,8 @@ module sbm_link_mem_checker #(
     input logic [              3:0] done_take,
     input logic [             31:0] done_ticket,
     input logic [              3:0] commit_busy,
+    input logic [              3:0] slot_take,
+    input logic [              3:0] slot_held,
     input logic [              3:0] splice,
     input logic [             23:0] splice_queue
 );
@@ -171,8 +173,9 @@ module sbm_link_mem_checker #(
     assert property (dq_read_valid[port] |-> ##[0:15] lm_read_ready[port]);
   end
 
-  // a packet is spliced within the splice bound of its last beat, measured from
-  // the oldest last beat not yet spliced
+  // Packets are spliced within the splice bound of their last beats. A splice
+  // is counted against the oldest last beat not yet matched, which is no later
+  // than its own.
   longint cycle = 0;
   longint ticket_cycle[$];
   longint splice_longest = 0;
@@ -235,7 +238,9 @@ module sbm_link_mem_checker #(
   a_splice_busy :
   assert property ((splice & ~commit_busy) == '0);
   a_take_free :
-  assert property (|done_take |-> (commit_busy & ~splice) == '0);
+  assert property ((slot_take & slot_held) == '0);
+  a_take_counted :
+  assert property ($countones(slot_take) == $countones(done_take));
 
   for (genvar slot = 0; slot < 4; slot++) begin : g_slot
     for (genvar other = slot + 1; other < 4; other++) begin : g_other
