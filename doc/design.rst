@@ -37,9 +37,10 @@ Module                    Job
 ``sbm_addr_tree``         Four ``sbm_tree_pipe`` instances and ``tree_afull``.
 ``sbm_tree_pipe``         One pipe: admitted packets, allocation requests, address
                           slots and ``m_wr`` beats.
-``sbm_link_mem``          Append FIFOs, commit tickets and the units below.
-``sbm_link_builder``      Forms the runs of one pipe's packets and writes their entries.
-``sbm_link_commit``       Splice stage: one finished packet a cycle, in ticket order.
+``sbm_link_mem``          Append FIFOs, commit tickets, commit picks and the units below.
+``sbm_link_builder``      Forms the runs of one pipe's packets, a beat a cycle, and writes
+                          their entries.
+``sbm_link_commit``       One of four commit slots: a finished packet until its splice.
 ``sbm_link_banks``        The link RAM in 16 banks, one rotating arbiter per bank.
 ``sbm_link_queues``       Per-queue head and tail records, head advance after a start,
                           unlink of an evicted span.
@@ -127,9 +128,10 @@ Ordering on a queue
 There is no per-queue lock. The rules below keep commits, starts and walks
 on one queue consistent.
 
-* Commits are spliced in ticket order. Packet ends take a ticket in the
-  cycle of their last ``m_wr`` handshake, in pipe order within a cycle, and
-  a splice waits for no walk.
+* The commits of a queue are spliced in ticket order. Packet ends take a
+  ticket in the cycle of their last ``m_wr`` handshake, in pipe order within
+  a cycle. Up to four packets are spliced in a cycle, each on a different
+  queue, and a splice waits for no walk.
 * A walk starts only when every packet of the queue committed before its
   claim (commit number below the claim's ``S``) is spliced and no start is
   pending on the queue. While the walk runs, ``po_queue_busy`` holds the
@@ -502,13 +504,30 @@ Signal                       Dir     Width         Meaning
 
 The append side (``tr_append_*``, ``lm_append_ready``) is as in the address
 tree. Each pipe has an eight-beat append FIFO, and ``lm_append_ready`` is its
-not-full flag. A builder per pipe forms runs from the beats, one cell a
-cycle, and writes the entry of each run once the next run of the packet
-opens. The last run is never written. When a packet's last beat is
-handshaked, the packet takes a commit ticket. ``sbm_link_commit`` takes
-finished packets in ticket order, once their builder has no write left, and
-splices one packet a cycle after its queue's tail. The tail registers take
-the new packet, and the old tail's record is queued for the record RAM.
+not-full flag. A builder per pipe takes one beat a cycle, of one or two
+cells, and writes the entry of each run once the next run of the packet
+opens. Each cell of a beat can close a run, so the builder has two write
+ports to the link RAM, the first for the run closed by the beat's first
+cell and the second for the run closed by its second cell. A beat waits
+only while a port that it needs still holds an ungranted write, or while it
+ends a packet and the builder's finished packet has not been taken. The
+last run is never written.
+
+When a packet's last beat is handshaked, the packet takes a commit ticket.
+The commit path looks at the next four tickets in each cycle (the picks)
+and takes them in ticket order into four ``sbm_link_commit`` slots. A pick
+is taken once its builder holds it and has no write left, and the picks
+stop at the first one that is missing, whose queue is that of an earlier
+pick or of a slot that is not spliced in the cycle, or for which no slot is
+free. A slot is free when empty or when its packet is spliced in the cycle,
+so the packets in the slots are always on different queues and the commits
+of a queue are spliced in ticket order. Each slot is spliced after its
+queue's tail as soon as the record write queues have room. The tail
+registers take the new packet, and the old tail's record is queued for the
+record RAM. Two old tails of one cycle never go to the same record bank.
+Of two slots whose old tails share a bank, one that waited in the last
+cycle goes first, then the lower slot, so a slot waits at most three cycles
+for its bank. A walker on the spliced queue sees that queue's splice only.
 
 Four walkers, one per lane, run at once on four different queues. The
 push-out engine never gives two lanes the same queue, so the walkers share
@@ -562,18 +581,19 @@ bank of the run's first cell, and a packet record in the bank of the
 packet's first cell. Each bank is one ``sbm_ram_sp``. At reduced sizes the
 bank field is narrower (``SBM_LINK_BANK_W``), two banks at 16 cells.
 
-The link RAM has 16 clients: the four run builders, the four walkers and
-the eight dequeue readers. Every client holds one request until it is
-granted. Each bank grants one of the requests that fall on it, in rotating
-order, so all 16 clients proceed in one cycle when they fall on different
-banks, and a request waits at most 15 cycles, one grant to each other client
-of its bank.
+The link RAM has 20 clients: the two write ports of each of the four
+builders, the four walkers and the eight dequeue readers. Every client holds
+one request until it is granted. Each bank grants one of the requests that
+fall on it, in rotating order, so up to 16 clients proceed in one cycle when
+they fall on different banks, and a request waits at most 19 cycles, one
+grant to each other client of its bank.
 A reader's entry returns in the cycle after its grant, from the bank it was
 granted on.
 
 The record RAM banks each have a write queue of eight records. An unlink
 pushes the records of the packets below and above the span, and a splice
-pushes the old tail's record, so a cycle pushes at most three writes. A
+pushes the old tail's record. At most one splice writes a bank in a cycle,
+so a cycle pushes at most three writes to a bank. A
 bank serves reads first: the head advances of queues whose next record lies
 in the bank, in rotating order among the 64 queues, alternating with the
 walkers when both wait. The walkers count as one side of that alternation,
@@ -587,9 +607,10 @@ come between a walk's last read and its unlink.
 ====================== ================== ===========================================
 Bank resource          Depth              Clients
 ====================== ================== ===========================================
-Link RAM bank          ``NUM_CELLS / 16`` Four builders, four walkers, eight readers.
+Link RAM bank          ``NUM_CELLS / 16`` Eight builder ports, four walkers, eight
+                                          readers.
 Record RAM bank        ``NUM_CELLS / 16`` Head advances, four walkers, its write queue.
-Record write queue     8                  Unlink (two records) and splice (one).
+Record write queue     8                  Unlink (two records) and one splice (one).
 ====================== ================== ===========================================
 
 Start bound
@@ -617,17 +638,19 @@ reasons below.
   ``A <= 264``.
 * Splice ``L``. A packet whose last address is handshaked in cycle ``c``
   counts as eligible from decision cycle ``c + 2``, and its queue shows it
-  only once it is spliced. At most 37 packets hold earlier tickets (eight
-  beats in each append FIFO, one finished packet in each builder and one in
-  the splice stage), with at most 64 cells not yet through the builders. The
+  only once it is spliced. At most 40 packets hold earlier tickets (eight
+  beats in each append FIFO, one finished packet in each builder and four in
+  the commit slots), with at most 32 beats not yet through the builders. The
   packet with the oldest ticket is never held by a finished packet of its own
-  pipe, so each of its cells passes its builder within 16 cycles (a run write
-  waits at most 15), its last write within 15 more, and the splice stage
-  takes it within two further cycles and six cycles of short room. Taking
-  the tickets one after the other gives ``L <= 16 x 64 + 37 x 23 = 1,875``.
-  This bound counts the builders in series. They run side by side, and the
-  longest splice measured in the top-level tests (``make sim``) came 95
-  cycles after the last beat.
+  pipe, so each of its beats passes its builder within 20 cycles (a run write
+  waits at most 19), its last write is granted within 19 more, and a slot
+  takes and splices it within two further cycles, three cycles of waiting
+  for its record bank and six cycles of short room. Taking the tickets one
+  after the other gives ``L <= 20 x 32 + 40 x 30 = 1,840``. The bounds below
+  and ``SBM_START_SPLICE_BOUND`` use 1,875, which covers it. This bound counts
+  the builders in series. They run side by side, and the longest splice
+  measured in the top-level tests (``make sim``) came LONGEST cycles after the
+  last beat.
 * Walks ``W``. While a walk is on the queue, ``po_queue_busy`` hides the
   head until the walk's unlink. A start of the queue waits for the walk in
   progress, and a queued walk waits for the start. A head that is named by a

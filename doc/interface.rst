@@ -166,18 +166,19 @@ delivered before, during or after its verdict cycle is long past. The first
 beat of a packet appears no earlier than its verdict.
 
 While ``m_wr_ready`` of its pipe is high, the last address of a packet with
-its verdict in cycle ``v`` is accepted by cycle ``v + EVICT_WINDOW + 53636``
-(4,459,348 cycles at 1,024 cells), so a longer wait is a hang. The bound is
+its verdict in cycle ``v`` is accepted by cycle ``v + EVICT_WINDOW + 58244``
+(4,463,956 cycles at 1,024 cells), so a longer wait is a hang. The bound is
 derived from the design description. Every cell that the verdict counts on is
 released at the ports by cycle ``v + EVICT_WINDOW``, because it is free, is
 read, or belongs to a packet of a claim decided by then. The released runs of
 the four eviction lanes then reach the free-cell manager within 5,140 cycles
 (514 runs, one each 10 cycles). At most 16 packets wait on the pipe up to and
-including this one. Each of their cells passes its link builder within 16
-cycles, and a builder holds one finished packet until its splice, which comes
-within 1,875 cycles of the packet's last address, so the 16 packets take at
-most 16 x (72 x 16 + 1,875) = 48,432 cycles. The last 64 cycles cover the
-free-cell manager and the address slots.
+including this one. Each of their beats, at most 72 a packet, passes its link
+builder within 20 cycles, and a builder holds one finished packet until it
+is taken for its splice, which comes within 1,875 cycles of the packet's
+last address, so the 16 packets take at most 16 x (72 x 20 + 1,875) = 53,040
+cycles. The last 64 cycles cover the free-cell manager and the address
+slots.
 
 A packet is *in flight* from its verdict until its last address is accepted.
 It then *commits*: it is appended to the tail of its queue and becomes

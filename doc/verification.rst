@@ -480,9 +480,11 @@ Testbench            What it checks
 ``tb_addr_tree``     Address tree with the free-cell manager: beats, packet order, two-cell beats,
                      backpressure, ``tree_afull`` at reset.
 ``tb_link_mem``      Link memory with the push-out engine against a queue model: appends,
-                     commits in ticket order, starts, reads of started packets, claims with
-                     named packets and beyond cells, events in service order, reuse of
-                     just-freed cells, resets.
+                     commits in ticket order on every queue, starts, reads of started packets,
+                     claims with named packets and beyond cells, events in service order,
+                     reuse of just-freed cells, resets. 64 one-cell packets from four pipes
+                     must splice within 40 cycles, and two-address beats on cells in chunk
+                     order must pass the builders at 1.9 addresses a cycle per pipe or more.
 ``tb_dequeue``       Dequeue ports against stand-ins of occupancy and link memory: start timing,
                      beats, reads, frees after ``READ_LATENCY``.
 ``tb_csr``           Registers, strobes, PSLVERR rules, counters, irq, against a register model.
@@ -511,7 +513,11 @@ Checker                            Main properties
 ``sbm_addr_tree_checker``          Request queue room, requests that only grow until granted,
                                    deliveries in order into reserved slots, write beats held
                                    with legal and distinct cells, appends equal to the beats.
-``sbm_link_mem_checker``           One link RAM grant per cycle, walks and runs held per lane,
+``sbm_link_mem_checker``           A beat taken in every cycle its builder is free, builder
+                                   writes and finished packets held until taken, splices of one
+                                   cycle on different queues and record banks, commit slots
+                                   filled only when free,
+                                   one link RAM grant per cycle, walks and runs held per lane,
                                    no two walkers on one queue, unlinks of one cycle on
                                    different queues and record banks, a held unlink only for
                                    a conflict and granted within four offered cycles, at most
