@@ -28,6 +28,7 @@ module sbm_addr_tree_checker #(
     input logic       request_full,
     input logic       info_empty,
     input logic       beat_load,
+    input logic       beat_pair,
     input logic [4:0] addr_count_reg,
     input logic [4:0] reserved_count_reg
 );
@@ -95,6 +96,14 @@ module sbm_addr_tree_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
       tr_append_valid == (m_wr_valid && m_wr_ready));
 
+  // beats back to back at two addresses while addresses wait
+  a_beat_reloaded :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tr_append_valid && addr_count_reg != 5'd0 |-> beat_load);
+  a_beat_two :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      beat_load && beat_pair |=> m_wr_count == 2'd2);
+
 endmodule
 
 bind sbm_tree_pipe sbm_addr_tree_checker #(
@@ -121,6 +130,7 @@ bind sbm_tree_pipe sbm_addr_tree_checker #(
     .request_full      (request_full),
     .info_empty        (info_empty),
     .beat_load         (beat_load),
+    .beat_pair         (beat_pair),
     .addr_count_reg    (addr_count_reg),
     .reserved_count_reg(reserved_count_reg)
 );
