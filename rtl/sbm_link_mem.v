@@ -88,7 +88,7 @@ module sbm_link_mem #(
   localparam LINK_WALK = 8;
   localparam LINK_READ = 12;
 
-  // commit slots, spliced together
+  // commit slots
   localparam SPLICES = 4;
   localparam SLOT_W = 3;
   localparam LINK_READERS = LINK_CLIENTS - LINK_WALK;
