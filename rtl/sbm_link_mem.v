@@ -6,7 +6,8 @@ module sbm_link_mem #(
     parameter RUN_W       = `SBM_RUN_W(CELL_W),
     parameter FREE_W      = `SBM_FREE_W(CELL_W),
     parameter BANK_W      = `SBM_LINK_BANK_W(CELL_W),
-    parameter WRITE_DEPTH = 8
+    parameter WRITE_DEPTH = 8,
+    parameter SPLICES     = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -89,8 +90,7 @@ module sbm_link_mem #(
   localparam LINK_READ = 12;
 
   // commit slots
-  localparam SPLICES = 4;
-  localparam SLOT_W = 3;
+  localparam SLOT_W = $clog2(SPLICES + 1);
   localparam LINK_READERS = LINK_CLIENTS - LINK_WALK;
 
   integer i;

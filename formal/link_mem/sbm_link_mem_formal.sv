@@ -27,7 +27,8 @@ module sbm_link_mem_formal #(
   localparam int CELLS = NUM_CELLS;
   localparam int LANES = 4;
   localparam int READERS = LANES + 2;
-  localparam int SPLICES = 4;
+  // two queues, so no more than two commit slots are ever busy
+  localparam int SPLICES = 2;
   localparam int PUSHES = 2 * LANES + SPLICES;
   localparam int LEN_W = `SBM_LEN_W;
   localparam int SEQ_W = `SBM_SEQ_W;
@@ -239,7 +240,8 @@ module sbm_link_mem_formal #(
   // record write queues of four, the least that holds one splice and one unlink
   sbm_link_mem #(
       .NUM_CELLS  (NUM_CELLS),
-      .WRITE_DEPTH(4)
+      .WRITE_DEPTH(4),
+      .SPLICES    (SPLICES)
   ) dut (
       .clk                  (clk),
       .rst_n                (rst_n),
