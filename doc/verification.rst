@@ -766,9 +766,10 @@ Run                            Result      Note
                                            hot queue.
 ``hot_queue_64``               Fails       0.113 evicted packets per cycle.
 ``line_rate_64``               Fails       Every pipe ready in 19.80 % of 20,000 cycles.
-``four_queue_claims``          Passes      Four eviction events on four queues in one
-                                           cycle, in two cycles (one with 8-cell and one
-                                           with 1-cell packets).
+``four_queue_claims``          Fails       Two cycles with four eviction events on four
+                                           queues with 1-cell packets, none with 8-cell
+                                           packets, where the events come in two pairs
+                                           one cycle apart.
 ``head_reuse``                 Passes      33 of 48 arrivals took a cell of the head, 15
                                            of them committed while the head was read.
 ``head_reuse_latency1``        Passes      Seed 2. 41 of 48 arrivals took a cell of the
@@ -829,13 +830,13 @@ Run                            Result      Note
                                            address tree, admission, dequeue, free-cell,
                                            push-out and port checkers fire at the edge after
                                            it on transfers that the reset drops.
-``rate_ingress_jumbo``         Fails       Both builds. 1.0000 addresses a cycle on every
-                                           pipe, with 10,952 cells free at the window's end.
-``rate_ingress_64``            Fails       Both builds and ``READ_LATENCY`` 15 in each.
-                                           1.0000 decisions a cycle against 2.9767 offered,
-                                           descriptor ready in 25.00 % of cycles.
-``rate_ingress_129``           Fails       Both builds. 1.0000 decisions a cycle against
-                                           1.6780 offered, descriptor ready in 25.00 % of
+``rate_ingress_jumbo``         Passes      Both builds. 2.0000 addresses a cycle on every
+                                           pipe.
+``rate_ingress_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
+                                           2.9760 decisions a cycle against 2.9767 offered,
+                                           descriptor ready in 100 % of cycles.
+``rate_ingress_129``           Passes      Both builds. 1.6780 decisions a cycle against
+                                           1.6780 offered, descriptor ready in 100 % of
                                            cycles.
 ``rate_dequeue_64``            Fails       Both builds and ``READ_LATENCY`` 15 in each.
                                            0.2000 packets a cycle on every port.
@@ -867,8 +868,8 @@ Known weaknesses
 * Four walks that start together end apart once a packet's cells lie in
   several runs, because a walk waits for the link entries of its interior
   runs. ``four_queue_claims`` reaches four events of four queues in one
-  cycle twice, and ``reset_lanes`` asks for it after random traffic and
-  fails.
+  cycle twice with one-cell packets but not with eight-cell packets, and
+  ``reset_lanes`` asks for it after random traffic and fails.
 * ``a_succ_turns`` was not shown to fire. Of three faults in the turn
   rotation, two change nothing visible, because each lane makes about one
   successor read a walk and a lone read is granted at once, and the third
