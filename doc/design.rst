@@ -553,7 +553,9 @@ packet above a claimed one cannot start. These packets hold distinct cells
 and the claim holds at least one more, so ``C - S`` is below ``NUM_CELLS``.
 Occupancy counts a commit two cycles after its last beat, before its
 splice, so ``C - P`` counts committed packets not yet spliced. Each of them
-holds a commit ticket, at most ten a pipe, so ``C - P <= 40``. Both
+holds a commit ticket, and at most 40 packets do (eight in each append FIFO,
+one finished packet in each builder and four in the commit slots), so
+``C - P <= 40``. Both
 differences are therefore exact in 16 bits. The queue is settled when
 ``C - P <= C - S``, and ``(C - S) - (C - P)`` is then the number of packets
 spliced above the claim. A search passes exactly that many records from the
@@ -667,8 +669,8 @@ reasons below.
   after the other gives ``L <= 20 x 32 + 40 x 30 = 1,840``. The bounds below
   and ``SBM_START_SPLICE_BOUND`` use 1,875, which covers it. This bound counts
   the builders in series. They run side by side, and the longest splice
-  measured in the top-level tests (``make sim``) came LONGEST cycles after the
-  last beat.
+  measured in the top-level tests run on this design (``make sim``, 30 of
+  them) came 82 cycles after the last beat.
 * Walks ``W``. While a walk is on the queue, ``po_queue_busy`` hides the
   head until the walk's unlink. A start of the queue waits for the walk in
   progress, and a queued walk waits for the start. A head that is named by a

@@ -74,7 +74,7 @@ module sbm_link_mem #(
 
   // append fifo
   localparam APPEND_DEPTH = 8;
-  // at most ten packets per pipe hold a ticket, so eight bits never wrap onto a live one
+  // at most 40 packets hold a ticket, so eight bits never wrap onto a live one
   localparam TICKET_W = 8;
   localparam BEAT_CELL0_LSB = 2;
   localparam BEAT_CELL1_LSB = BEAT_CELL0_LSB + CELL_W;
