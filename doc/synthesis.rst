@@ -193,6 +193,16 @@ queue number of walk 0 through the unlink grant, which compares the queues
 and predecessor banks of the four walkers, and the head and tail update of
 that queue, into the write queue of record bank 15 (53 levels).
 
+The link builders were then changed to take a beat a cycle with two write
+ports each, and four commit slots now splice up to four packets a cycle,
+with the walker's count of packets spliced above its claim. ``make
+synth-unit-link_mem`` gave -463 ps worst slack (total -5,697,233 ps),
+533,986 cells, 42,055 registers and 609,098 um2. Its worst path still runs
+from the queue number of walk 2 through the unlink into the write queue of
+record bank 12 (46 levels). The paths from the walkers through the splices
+to the commit slots end at -309 ps, and on to the builders and their append
+FIFOs at -295 ps.
+
 The free-cell manager was also changed after this run. The chunk count of
 each bank and the head and count of the ready list are selected from
 precomputed values by an AND-OR, and the cells of each merged run are
