@@ -27,8 +27,8 @@ module sbm_link_mem_formal #(
   localparam int CELLS = NUM_CELLS;
   localparam int LANES = 4;
   localparam int READERS = LANES + 2;
-  // two queues, so no more than two commit slots are ever busy
-  localparam int SPLICES = 2;
+  // one commit slot for each append pipe, enough to splice all they finish
+  localparam int SPLICES = PIPES;
   localparam int PUSHES = 2 * LANES + SPLICES;
   localparam int LEN_W = `SBM_LEN_W;
   localparam int SEQ_W = `SBM_SEQ_W;
