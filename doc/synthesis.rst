@@ -193,9 +193,18 @@ queue number of walk 0 through the unlink grant, which compares the queues
 and predecessor banks of the four walkers, and the head and tail update of
 that queue, into the write queue of record bank 15 (53 levels).
 
+The walkers were then changed to count the packets spliced above a claim
+from the queue's commit and splice counts instead of comparing commit
+numbers. ``make synth-unit-link_mem`` gave -473 ps worst slack (total
+-2,971,607 ps), 414,518 cells, 41,440 registers and 594,145 um2. The worst
+path is of the same kind, from the queue number of walk 3 into the write
+queue of record bank 14 (43 levels). The paths that stay inside a walker
+have 15 ps or more to spare, against -53 ps in the run before the change.
+
 The link builders were then changed to take a beat a cycle with two write
-ports each, and four commit slots now splice up to four packets a cycle,
-with the walker's count of packets spliced above its claim. ``make
+ports each, and four commit slots now splice up to four packets a cycle.
+With the first form of the walker's count of packets spliced above its
+claim, before its settle rule was taken off the start path, ``make
 synth-unit-link_mem`` gave -463 ps worst slack (total -5,697,233 ps),
 533,986 cells, 42,055 registers and 609,098 um2. Its worst path still runs
 from the queue number of walk 2 through the unlink into the write queue of

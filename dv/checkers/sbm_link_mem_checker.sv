@@ -470,13 +470,19 @@ module sbm_link_walk_checker #(
     input logic              load_done,
     input logic              passed,
     input logic [      15:0] newer_count,
-    input logic [      15:0] splice_lag,
+    input logic [      15:0] newer_reg,
+    input logic [      15:0] seq_reg,
+    input logic [34+4*CELL_W-1:0] loaded,
+    input logic              snoop_hit,
+    input logic [      15:0] commit_seq,
+    input logic [      15:0] splice_seq,
     input logic              more_after,
     input logic              cur_is_head,
     input logic [CELL_W-1:0] load_addr,
     input logic [CELL_W-1:0] load_addr_reg,
     input logic [CELL_W-1:0] head_cell,
     input logic [CELL_W-1:0] tail_cell,
+    input logic [CELL_W-1:0] snoop_old_tail,
     input logic              run_valid,
     input logic              run_ready,
     input logic [CELL_W+1:0] run,
@@ -500,16 +506,26 @@ module sbm_link_walk_checker #(
   // packets with a commit ticket, at most ten a pipe
   localparam int SPLICE_LAG = 4 * 10;
 
-  // The newer count is exact only while the commits not yet spliced are
-  // few, that is, while no splice runs ahead of the occupancy count.
+  // The settle test and the newer count are exact only while the commits
+  // not yet spliced are few, and no splice runs ahead of the commit count.
   a_splice_lag :
-  assert property (busy |-> splice_lag <= SPLICE_LAG);
+  assert property (busy |-> 16'(commit_seq - splice_seq) <= SPLICE_LAG);
 
   // Only the newer packets lie above the claim's newest named packet, so it
   // is the tail exactly when there are none.
   a_named_place :
   assert property (waiting && settled && !search_reg |->
       (load_addr == tail_cell) == (newer_count == '0));
+
+  // A search samples P and the tail in its settle cycle, both before that
+  // cycle's splice. Each record it passes then carries the commit number
+  // S + newer_reg - 1, the first being the sampled tail with P - 1, and a
+  // splice in the settle cycle lands above the tail it sampled.
+  a_search_from_tail :
+  assert property (load_done && search_reg && !passed |->
+      loaded[$bits(loaded)-1-:16] == 16'(seq_reg + newer_reg - 16'd1));
+  a_settle_splice_above :
+  assert property (waiting && settled && snoop_hit |-> snoop_old_tail == tail_cell);
 
   // a search never passes the head, so it ends inside its queue
   a_search_finds :

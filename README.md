@@ -122,7 +122,7 @@ installs missing packages and calls the test command.
 | Fragmentation overhead | skewed 0.0 % of 22,176 arrivals and uniform 0.0 % of 6,848, over 60 bursts at 1,024 cells with 99.5 % and 96.2 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
 | Throughput against the ideal model, full size | 0.86 % short of the ideal model over 1,000,000 cycles at 65,536 cells (1,137,278 cells delivered against 1,147,158; target within 1 % either way), run before unlinks were applied several a cycle | `make targets` (`target_throughput_full`) |
 | Fragmentation overhead, full size | uniform 0.0000 % of 164,912 arrivals (target 0.5 %), skewed 0.0000 % of 308,812 and Zipfian 0.0000 % of 186,212 (target 0.2 %), each over 3,000 bursts at 65,536 cells with 53.1 %, 82.4 % and 63.8 % of arrivals meeting a full buffer, run before unlinks were applied several a cycle | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
-| Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -639 ps `link_mem`. The other six units meet the clock, `free_cells` by 19 ps | `make synth`; `link_mem` and `free_cells` again after their changes by `make synth-unit-link_mem` and `make synth-unit-free_cells` |
+| Worst setup slack at 400 MHz, full size, by unit | -10,587 ps in the decision loop (`admit`), -745 ps `occupancy`, -473 ps `link_mem`. The other six units meet the clock, `free_cells` by 19 ps | `make synth`; `link_mem` and `free_cells` again after their changes by `make synth-unit-link_mem` and `make synth-unit-free_cells` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 (the chained loop of the present RTL) | `make synth-loop` |
 | Committed-prefix decision rule, C model | Over 1,000,000 cycles at 65,536 cells: 1.68 decisions per cycle and ingress ready 100 % with 129-byte arrivals all pushing out, 2.98 decisions per cycle at 64-byte line rate with equal ports, tied victim ports and one hot victim queue, 0.006 % inversions on the model's stress mix, every verdict within 8 cycles and every decision equal to a serial reference. Not yet in the RTL (doc/decision_loop.rst) | `make loop-model LOOP_CYCLES=1000000` |
 | Cells, registers, area, full size | 2,168,713 cells, 173,090 registers, 819,891 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
