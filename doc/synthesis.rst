@@ -203,14 +203,12 @@ have 15 ps or more to spare, against -53 ps in the run before the change.
 
 The link builders were then changed to take a beat a cycle with two write
 ports each, and four commit slots now splice up to four packets a cycle.
-With the first form of the walker's count of packets spliced above its
-claim, before its settle rule was taken off the start path, ``make
-synth-unit-link_mem`` gave -463 ps worst slack (total -5,697,233 ps),
-533,986 cells, 42,055 registers and 609,098 um2. Its worst path still runs
-from the queue number of walk 2 through the unlink into the write queue of
-record bank 12 (46 levels). The paths from the walkers through the splices
-to the commit slots end at -309 ps, and on to the builders and their append
-FIFOs at -295 ps.
+``make synth-unit-link_mem`` gave -504 ps worst slack (total -5,916,007 ps),
+532,059 cells, 42,055 registers and 609,221 um2. Its worst path runs from
+the queue number of walk 3 through the unlink into the head record of a
+queue (43 levels). The paths from the walkers through the splices reach the
+commit slots at -318 ps, and through the commit picks the builders and
+their append FIFOs at -385 ps.
 
 The free-cell manager was also changed after this run. The chunk count of
 each bank and the head and count of the ready list are selected from

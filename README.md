@@ -150,7 +150,7 @@ machine's memory.
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy` and `link_mem` by 745 and 463 ps (doc/synthesis.rst). In the DT build `admit` misses by 2,061 ps, on the paths from the dequeue starts to the corrected port lengths (`make synth-unit-admit SYNTH_PARAMETERS_admit="NUM_CELLS=65536 PUSHOUT=0 READ_LATENCY=4"`), so its plain chain does not meet the clock either. A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The committed-prefix loop that replaces it has its rule and a cycle-level C model (doc/decision_loop.rst, `make loop-model`), reviewed (CP-1 to CP-8), but no RTL in the block (design review DR-8, DR-11, DR-20). |
+| Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy` and `link_mem` by 745 and 504 ps (doc/synthesis.rst). In the DT build `admit` misses by 2,061 ps, on the paths from the dequeue starts to the corrected port lengths (`make synth-unit-admit SYNTH_PARAMETERS_admit="NUM_CELLS=65536 PUSHOUT=0 READ_LATENCY=4"`), so its plain chain does not meet the clock either. A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The committed-prefix loop that replaces it has its rule and a cycle-level C model (doc/decision_loop.rst, `make loop-model`), reviewed (CP-1 to CP-8), but no RTL in the block (design review DR-8, DR-11, DR-20). |
 | Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `reset_lanes` and `four_queue_claims` fail and are listed in `dv/tests/known_issues.tsv`. In `four_queue_claims` the four lanes fall into two pairs one cycle apart after a link RAM bank conflict of their first walks, so the eight-cell round never has events of the four queues in one cycle. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
