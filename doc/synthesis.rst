@@ -254,6 +254,15 @@ path is of the same kind, from the queue number of walk 3 into the write
 queue of record bank 14 (43 levels). The paths that stay inside a walker
 have 15 ps or more to spare, against -53 ps in the run before the change.
 
+The link builders were then changed to take a beat a cycle with two write
+ports each, and four commit slots now splice up to four packets a cycle.
+``make synth-unit-link_mem`` gave -504 ps worst slack (total -5,916,007 ps),
+532,059 cells, 42,055 registers and 609,221 um2. Its worst path runs from
+the queue number of walk 3 through the unlink into the head record of a
+queue (43 levels). The paths from the walkers through the splices reach the
+commit slots at -318 ps, and through the commit picks the builders and
+their append FIFOs at -385 ps.
+
 The tool's layout estimate misses the clock only in ``admit``, by 10,038 ps.
 It puts the other units between 17 ps (``pushout``) and 981 ps
 (``dequeue``) inside the clock, also those whose timed slack above is

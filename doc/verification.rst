@@ -564,14 +564,17 @@ Testbench            What it checks
 ``tb_addr_tree``     Address tree with the free-cell manager: beats, packet order, two-cell beats,
                      backpressure, ``tree_afull`` at reset.
 ``tb_link_mem``      Link memory with the push-out engine against a queue model: appends,
-                     commits in ticket order, starts, reads of started packets, claims with
-                     named packets and beyond cells, events in service order, reuse of
-                     just-freed cells, resets. A packet stays at the bottom of its queue
-                     while 32,784 newer ones commit and are evicted by name, and a claim
-                     with only beyond cells and three newer packets above it must take
-                     it. The claims' ``S`` never falls on a queue. Searches with ``S`` at
-                     or one below the commits sent settle in the cycle of a splice on their
-                     queue, and the case fails unless one such settle cycle was reached.
+                     commits in ticket order on every queue, starts, reads of started packets,
+                     claims with named packets and beyond cells, events in service order,
+                     reuse of just-freed cells, resets. A packet stays at the bottom of its
+                     queue while 32,784 newer ones commit and are evicted by name, and a claim
+                     with only beyond cells and three newer packets above it must take it. The
+                     claims' ``S`` never falls on a queue. Searches with ``S`` at or one below
+                     the commits sent settle in the cycle of a splice on their queue, and the
+                     case fails unless one such settle cycle was reached. 64 one-cell packets
+                     from four pipes must splice within 40 cycles, and two-address beats on
+                     cells in chunk order must pass the builders at 1.9 addresses a cycle per
+                     pipe or more.
 ``tb_dequeue``       Dequeue ports against stand-ins of occupancy and link memory: start timing,
                      beats, reads, frees after ``READ_LATENCY``.
 ``tb_csr``           Registers, strobes, PSLVERR rules, counters, irq, against a register model.
@@ -603,7 +606,11 @@ Checker                            Main properties
 ``sbm_addr_tree_checker``          Request queue room, requests that only grow until granted,
                                    deliveries in order into reserved slots, write beats held
                                    with legal and distinct cells, appends equal to the beats.
-``sbm_link_mem_checker``           One link RAM grant per cycle, walks and runs held per lane,
+``sbm_link_mem_checker``           A beat taken in every cycle its builder is free, builder
+                                   writes and finished packets held until taken, splices of one
+                                   cycle on different queues and record banks, commit slots
+                                   filled only when free,
+                                   one link RAM grant per cycle, walks and runs held per lane,
                                    no two walkers on one queue, unlinks of one cycle on
                                    different queues and record banks, a held unlink only for
                                    a conflict and granted within four offered cycles, at most
@@ -811,9 +818,10 @@ Run                            Result      Note
                                            hot queue.
 ``hot_queue_64``               Fails       0.113 evicted packets per cycle.
 ``line_rate_64``               Fails       Every pipe ready in 19.80 % of 20,000 cycles.
-``four_queue_claims``          Passes      Four eviction events on four queues in one
-                                           cycle, in two cycles (one with 8-cell and one
-                                           with 1-cell packets).
+``four_queue_claims``          Fails       Two cycles with four eviction events on four
+                                           queues with 1-cell packets, none with 8-cell
+                                           packets, where the events come in two pairs
+                                           one cycle apart.
 ``head_reuse``                 Passes      33 of 48 arrivals took a cell of the head, 15
                                            of them committed while the head was read.
 ``head_reuse_latency1``        Passes      Seed 2. 41 of 48 arrivals took a cell of the
@@ -880,13 +888,13 @@ Run                            Result      Note
                                            deviating drops 497.
 ``target_inversions_short``    Fails       Priority inversions 1.10 % of 545 push-outs (6
                                            of 1,494 evicted packets), against 0.5 %.
-``rate_ingress_jumbo``         Fails       Both builds. 1.0000 addresses a cycle on every
-                                           pipe, with 10,952 cells free at the window's end.
-``rate_ingress_64``            Fails       Both builds and ``READ_LATENCY`` 15 in each.
-                                           1.0000 decisions a cycle against 2.9767 offered,
-                                           descriptor ready in 25.00 % of cycles.
-``rate_ingress_129``           Fails       Both builds. 1.0000 decisions a cycle against
-                                           1.6780 offered, descriptor ready in 25.00 % of
+``rate_ingress_jumbo``         Passes      Both builds. 2.0000 addresses a cycle on every
+                                           pipe.
+``rate_ingress_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
+                                           2.9760 decisions a cycle against 2.9767 offered,
+                                           descriptor ready in 100 % of cycles.
+``rate_ingress_129``           Passes      Both builds. 1.6780 decisions a cycle against
+                                           1.6780 offered, descriptor ready in 100 % of
                                            cycles.
 ``rate_dequeue_64``            Fails       Both builds and ``READ_LATENCY`` 15 in each.
                                            0.2000 packets a cycle on every port.
@@ -918,8 +926,8 @@ Known weaknesses
 * Four walks that start together end apart once a packet's cells lie in
   several runs, because a walk waits for the link entries of its interior
   runs. ``four_queue_claims`` reaches four events of four queues in one
-  cycle twice, and ``reset_lanes`` asks for it after random traffic and
-  fails.
+  cycle twice with one-cell packets but not with eight-cell packets, and
+  ``reset_lanes`` asks for it after random traffic and fails.
 * ``a_succ_turns`` was not shown to fire. Of three faults in the turn
   rotation, two change nothing visible, because each lane makes about one
   successor read a walk and a lone read is granted at once, and the third
