@@ -107,7 +107,7 @@ module sbm_addr_tree_checker #(
       tr_append_valid && addr_count_reg != 5'd0 |-> beat_load);
   a_beat_two :
   assert property (@(posedge clk) disable iff (!rst_n)
-      beat_load && beat_pair |=> m_wr_count == 2'd2);
+      rst_n && beat_load && beat_pair |=> m_wr_count == 2'd2);
 
 endmodule
 
