@@ -526,9 +526,18 @@ of a queue are spliced in ticket order. Each slot is spliced after its
 queue's tail as soon as the record write queues have room. The tail
 registers take the new packet, and the old tail's record is queued for the
 record RAM. Two old tails of one cycle never go to the same record bank.
-Of two slots whose old tails share a bank, one that waited in the last
-cycle goes first, then the lower slot, so a slot waits at most three cycles
-for its bank. A walker on the spliced queue sees that queue's splice only.
+Of two slots whose old tails share a bank, the one with the older ticket
+goes first. A slot refilled in a cycle holds a newer ticket than every slot
+already waiting, so each cycle in which a slot is held back for its bank
+splices one of the at most three older slots, and a slot is held back in at
+most three cycles with record room. The link memory checker's ``a_slot_wait``
+checks this bound.
+When a walker unlinks on the spliced queue in the same cycle, the splice
+follows the tail that the unlink leaves, and the bank test uses that tail as
+well. If the unlink removes the tail, its old tail is the packet below the
+span, which can share a bank with the old tail of another slot. The
+assertion ``a_splice_banks_apart`` checks the banks of the old tails
+actually written. A walker on the spliced queue sees that queue's splice only.
 
 Four walkers, one per lane, run at once on four different queues. The
 push-out engine never gives two lanes the same queue, so the walkers share

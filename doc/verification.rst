@@ -543,7 +543,9 @@ Testbench            What it checks
                      case fails unless one such settle cycle was reached. 64 one-cell packets
                      from four pipes must splice within 40 cycles, and two-address beats on
                      cells in chunk order must pass the builders at 1.9 addresses a cycle per
-                     pipe or more.
+                     pipe or more. Four slots hold old tails on record bank 5 while two pipes
+                     refill queues 0 and 1 with one-cell packets on that bank, and the case
+                     fails unless slots were held back for the bank.
 ``tb_dequeue``       Dequeue ports against stand-ins of occupancy and link memory: start timing,
                      beats, reads, frees after ``READ_LATENCY``.
 ``tb_csr``           Registers, strobes, PSLVERR rules, counters, irq, against a register model.
@@ -588,7 +590,8 @@ Checker                            Main properties
                                    the claim, no search passing the head, each record a
                                    search passes numbered ``S + newer_reg - 1`` from the tail
                                    sampled with ``P``, a splice in the settle cycle placed
-                                   above that tail.
+                                   above that tail, a commit slot held back for its record
+                                   bank in at most three cycles with room.
 ``sbm_pushout_checker``            Claim FIFO room and ``po_claim_afull``, walks issued only
                                    from the four oldest records and each class once, a class
                                    never issued while an older record's class of its queue
@@ -638,6 +641,7 @@ Assertion                   Fault in the copy                                Tes
 ``a_search_from_tail``      search passes one record more than ``P - S``     ``unit_link_mem``           first, cycle 661
 ``a_settle_splice_above``   walk's tail view taken after the cycle's splice  ``unit_link_mem``           with ``a_named_place``, cycle 304
 ``a_evict_newest``          walk's ``P`` view taken after the cycle's splice ``tb_link_mem`` with twin   after ``a_named_place``, 911
+``a_slot_wait``             bank rule of the waited slot, then the lower one ``unit_link_mem``           first, tb cycle 2147
 ``a_first_taken``           pop hold read at the wrong bank (two faults)     ``unit_free_cells``         first, cycles 156 and 988
 ``a_merge_progress``        source pointer wraps one early                   ``unit_free_cells``         after ``a_first_taken``, 14217
 ``a_succ_turns``            turn flag never set, rotation inverted, wrong    ``lanes_random``,           not fired

@@ -1,12 +1,14 @@
 `include "sbm_defs.vh"
 
 module sbm_link_commit #(
-    parameter CELL_W = 16
+    parameter CELL_W   = 16,
+    parameter TICKET_W = 8
 ) (
     input  wire                        clk,
     input  wire                        rst_n,
     input  wire                        start,
     input  wire [    `SBM_QUEUE_W-1:0] start_queue,
+    input  wire [        TICKET_W-1:0] start_ticket,
     input  wire [      `SBM_LEN_W-1:0] packet_length,
     input  wire [                 1:0] packet_runs,
     input  wire [          CELL_W-1:0] first_cell,
@@ -18,6 +20,7 @@ module sbm_link_commit #(
     input  wire                        splice_room,
     output wire                        splice,
     output wire [    `SBM_QUEUE_W-1:0] splice_queue,
+    output wire [        TICKET_W-1:0] splice_ticket,
     output wire [          CELL_W-1:0] splice_first_cell,
     output wire [          CELL_W-1:0] splice_second_cell,
     output wire [          CELL_W-1:0] splice_last_cell,
@@ -32,6 +35,7 @@ module sbm_link_commit #(
 
   reg valid_reg;
   reg [QUEUE_W-1:0] queue_reg;
+  reg [TICKET_W-1:0] ticket_reg;
   reg [LEN_W-1:0] length_reg;
   reg [CELL_W-1:0] first_cell_reg;
   reg [COUNT_W-1:0] first_count_reg;
@@ -45,12 +49,14 @@ module sbm_link_commit #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      valid_reg <= 1'b0;
-      queue_reg <= {QUEUE_W{1'b0}};
+      valid_reg  <= 1'b0;
+      queue_reg  <= {QUEUE_W{1'b0}};
+      ticket_reg <= {TICKET_W{1'b0}};
     end else begin
       if (start) begin
-        valid_reg <= 1'b1;
-        queue_reg <= start_queue;
+        valid_reg  <= 1'b1;
+        queue_reg  <= start_queue;
+        ticket_reg <= start_ticket;
       end else if (splice) begin
         valid_reg <= 1'b0;
       end
@@ -70,6 +76,7 @@ module sbm_link_commit #(
   end
 
   assign splice_queue       = queue_reg;
+  assign splice_ticket      = ticket_reg;
   assign splice_first_cell  = first_cell_reg;
   assign splice_second_cell = second_cell_reg;
   assign splice_last_cell   = last_cell_reg;

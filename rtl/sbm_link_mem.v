@@ -255,7 +255,6 @@ module sbm_link_mem #(
   // or the last free slot, so the packets in the slots are on distinct queues.
   wire [        SPLICES-1:0] commit_busy;
   wire [        SPLICES-1:0] splice;
-  reg  [        SPLICES-1:0] commit_waiting_reg;
   reg  [       TICKET_W-1:0] commit_ticket_reg;
   reg  [  SPLICES*PIPES-1:0] pick_match;
   reg  [SPLICES*QUEUE_W-1:0] pick_queue;
@@ -265,7 +264,9 @@ module sbm_link_mem #(
   reg  [        SPLICES-1:0] slot_take;
   reg  [  SPLICES*PIPES-1:0] slot_match;
   reg  [SPLICES*QUEUE_W-1:0] slot_queue;
+  reg  [SPLICES*TICKET_W-1:0] slot_ticket;
   wire [SPLICES*QUEUE_W-1:0] splice_queue;
+  wire [SPLICES*TICKET_W-1:0] splice_ticket;
 
   wire [        SPLICES-1:0] slot_free = ~commit_busy | splice;
   wire [        SPLICES-1:0] slot_held = commit_busy & ~splice;
@@ -320,11 +321,13 @@ module sbm_link_mem #(
       slot_take[other] = 1'b0;
       slot_match[other*PIPES+:PIPES] = {PIPES{1'b0}};
       slot_queue[other*QUEUE_W+:QUEUE_W] = {QUEUE_W{1'b0}};
+      slot_ticket[other*TICKET_W+:TICKET_W] = commit_ticket_reg;
       for (pick_index = 0; pick_index < SPLICES; pick_index = pick_index + 1) begin
         if (slot_free[other] && (rank == pick_index[SLOT_W-1:0])) begin
           slot_take[other] = pick_take[pick_index];
           slot_match[other*PIPES+:PIPES] = pick_match[pick_index*PIPES+:PIPES];
           slot_queue[other*QUEUE_W+:QUEUE_W] = pick_queue[pick_index*QUEUE_W+:QUEUE_W];
+          slot_ticket[other*TICKET_W+:TICKET_W] = commit_ticket_reg + pick_index[TICKET_W-1:0];
         end
       end
       rank = rank + {{(SLOT_W - 1) {1'b0}}, slot_free[other]};
@@ -333,11 +336,9 @@ module sbm_link_mem #(
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      commit_ticket_reg  <= {TICKET_W{1'b0}};
-      commit_waiting_reg <= {SPLICES{1'b0}};
+      commit_ticket_reg <= {TICKET_W{1'b0}};
     end else begin
-      commit_ticket_reg  <= commit_ticket_reg + {{(TICKET_W - SLOT_W) {1'b0}}, pick_count};
-      commit_waiting_reg <= slot_held;
+      commit_ticket_reg <= commit_ticket_reg + {{(TICKET_W - SLOT_W) {1'b0}}, pick_count};
     end
   end
 
@@ -388,12 +389,14 @@ module sbm_link_mem #(
       end
 
       sbm_link_commit #(
-          .CELL_W(CELL_W)
+          .CELL_W  (CELL_W),
+          .TICKET_W(TICKET_W)
       ) u_commit (
           .clk               (clk),
           .rst_n             (rst_n),
           .start             (slot_take[slot]),
           .start_queue       (slot_queue[slot*QUEUE_W+:QUEUE_W]),
+          .start_ticket      (slot_ticket[slot*TICKET_W+:TICKET_W]),
           .packet_length     (length),
           .packet_runs       (runs),
           .first_cell        (first_cell),
@@ -408,6 +411,7 @@ module sbm_link_mem #(
           .splice            (),
           // verilator lint_on PINCONNECTEMPTY
           .splice_queue      (splice_queue[slot*QUEUE_W+:QUEUE_W]),
+          .splice_ticket     (splice_ticket[slot*TICKET_W+:TICKET_W]),
           .splice_first_cell (splice_first_cell[slot*CELL_W+:CELL_W]),
           .splice_second_cell(splice_second_cell[slot*CELL_W+:CELL_W]),
           .splice_last_cell  (splice_last_cell[slot*CELL_W+:CELL_W]),
@@ -648,7 +652,8 @@ module sbm_link_mem #(
       .REC_W      (REC_W),
       .BANK_W     (BANK_W),
       .WRITE_DEPTH(WRITE_DEPTH),
-      .SPLICES    (SPLICES)
+      .SPLICES    (SPLICES),
+      .TICKET_W   (TICKET_W)
   ) u_queues (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -656,7 +661,7 @@ module sbm_link_mem #(
       .occ_start_queue    (occ_start_queue),
       .po_queue_busy      (po_queue_busy),
       .splice_valid       (commit_busy),
-      .splice_waiting     (commit_waiting_reg),
+      .splice_ticket      (splice_ticket),
       .splice             (splice),
       .splice_queue       (splice_queue),
       .splice_first_cell  (splice_first_cell),

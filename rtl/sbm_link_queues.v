@@ -5,7 +5,8 @@ module sbm_link_queues #(
     parameter REC_W = 34 + 4 * CELL_W,
     parameter BANK_W = `SBM_LINK_BANK_W(CELL_W),
     parameter WRITE_DEPTH = 8,
-    parameter SPLICES = 4
+    parameter SPLICES = 4,
+    parameter TICKET_W = 8
 ) (
     input wire clk,
     input wire rst_n,
@@ -15,7 +16,7 @@ module sbm_link_queues #(
     input wire [`SBM_QUEUES-1:0] po_queue_busy,
 
     input  wire [                 SPLICES-1:0] splice_valid,
-    input  wire [                 SPLICES-1:0] splice_waiting,
+    input  wire [        SPLICES*TICKET_W-1:0] splice_ticket,
     output wire [                 SPLICES-1:0] splice,
     input  wire [    SPLICES*`SBM_QUEUE_W-1:0] splice_queue,
     input  wire [          SPLICES*CELL_W-1:0] splice_first_cell,
@@ -289,10 +290,10 @@ module sbm_link_queues #(
   end
 
   // Splices of one cycle are on distinct queues, each after the tail left by
-  // this cycle's head advance and unlink on its queue. A bank takes at most one
-  // splice write a cycle. Where old tails share a bank, a slot that already
-  // waited goes first, then the lower slot, so no slot waits more than three
-  // cycles with room.
+  // this cycle's head advance and unlink on its queue, and the bank test uses
+  // that tail too. A bank takes at most one splice write a cycle. Where old
+  // tails share a bank the oldest ticket goes first. A refilled slot is younger
+  // than every waiting one, so no slot waits more than three cycles with room.
   wire [       SPLICES-1:0] splice_present;
   wire [SPLICES*CELL_W-1:0] splice_head;
   wire [ SPLICES*REC_W-1:0] splice_head_record;
@@ -415,13 +416,14 @@ module sbm_link_queues #(
 
       reg meets;
 
+      // at most 40 tickets are live, so the sign of the difference orders them
       always @* begin : ahead
         integer index;
+        reg [TICKET_W-1:0] age;
         meets = 1'b0;
         for (index = 0; index < SPLICES; index = index + 1) begin
-          if (((splice_waiting[index] && !splice_waiting[slot]) ||
-              ((splice_waiting[index] == splice_waiting[slot]) && (index < slot))) &&
-              old_tail_push[index] &&
+          age = splice_ticket[index*TICKET_W+:TICKET_W] - splice_ticket[slot*TICKET_W+:TICKET_W];
+          if ((index != slot) && age[TICKET_W-1] && old_tail_push[index] &&
               (old_tail_bank[index*BANK_W+:BANK_W] == old_tail_bank[slot*BANK_W+:BANK_W])) begin
             meets = 1'b1;
           end

@@ -44,7 +44,8 @@ module sbm_link_mem_checker #(
     input logic [              3:0] slot_take,
     input logic [              3:0] slot_held,
     input logic [              3:0] splice,
-    input logic [             23:0] splice_queue
+    input logic [             23:0] splice_queue,
+    input logic                     record_room
 );
 
   localparam int LANES = 4;
@@ -242,7 +243,25 @@ module sbm_link_mem_checker #(
   a_take_counted :
   assert property ($countones(slot_take) == $countones(done_take));
 
+  // A busy slot is held back with record room only by an older slot on its old
+  // tail's bank, and every such cycle splices one of those, so a slot is held
+  // back in at most three cycles with room.
+  localparam int SLOT_WAIT = 3;
+  int slot_wait[4];
+
+  always @(posedge clk) begin
+    for (int slot = 0; slot < 4; slot++) begin
+      if (!rst_n || slot_take[slot]) slot_wait[slot] <= 0;
+      else if (commit_busy[slot] && record_room && !splice[slot])
+        slot_wait[slot] <= slot_wait[slot] + 1;
+    end
+  end
+
   for (genvar slot = 0; slot < 4; slot++) begin : g_slot
+    a_slot_wait :
+    assert property (commit_busy[slot] && record_room && !splice[slot] |->
+        slot_wait[slot] < SLOT_WAIT);
+
     for (genvar other = slot + 1; other < 4; other++) begin : g_other
       a_splice_queues_apart :
       assert property (commit_busy[slot] && commit_busy[other] |->

@@ -422,6 +422,26 @@ module tb_link_mem;
     return id;
   endfunction
 
+  // a one-cell packet on a chosen cell
+  function automatic int new_packet_at(int pipe, int queue, int slot);
+    int id;
+    if (!free_cell[slot]) return -1;
+    while (packet_state[next_id] != ST_FREE) next_id = (next_id + 1) % MAX_PACKETS;
+    id = next_id;
+    next_id = (next_id + 1) % MAX_PACKETS;
+    packet_state[id] = ST_SENDING;
+    packet_queue[id] = queue;
+    packet_claimed[id] = 1'b0;
+    packet_cells[id].delete();
+    packet_length[id] = $urandom_range(1, 128);
+    evict_seen[id] = 0;
+    freed_cells[id] = 0;
+    take_cell(id, slot);
+    split_runs(id);
+    pipe_todo[pipe].push_back(id);
+    return id;
+  endfunction
+
   function automatic int random_cells();
     int pick = $urandom_range(99);
     if (pick < 60) return $urandom_range(1, 4);
@@ -1472,6 +1492,40 @@ module tb_link_mem;
       check(committed - spliced_before == 64, "burst of one-cell packets spliced");
       check(cycle - begin_cycle <= 40, $sformatf(
             "64 one-cell packets took %0d cycles, more than 40 at four a cycle", cycle - begin_cycle));
+      beat_rate = 80;
+      drain();
+    end
+
+    // Four slots with old tails on record bank 5, and queues 0 and 1 refilled
+    // from two pipes with one-cell packets on that bank, so the refills of
+    // slots 0 and 1 keep meeting slots 2 and 3 on it.
+    begin
+      automatic int deferred = 0;
+      automatic int tails[4] = '{20, 21, 22, 23};
+      automatic int queues[4] = '{0, 1, 2, 9};
+      automatic int refills[12] = '{84, 85, 86, 87, 148, 149, 150, 151, 212, 213, 214, 215};
+      for (int i = 0; i < 100 && free_count != NUM_CELLS; i++) step(1);
+      check(free_count == NUM_CELLS, "cells still out before the bank 5 case");
+      // a queue of one packet keeps its tail record in the head registers
+      for (int i = 0; i < 4; i++) begin
+        check(new_packet_at(i, queues[i], 8 + i) >= 0, "head cell taken");
+        check(new_packet_at(i, queues[i], tails[i]) >= 0, "tail cell taken");
+      end
+      settle(2000);
+      beat_rate = 100;
+      check(new_packet_at(2, queues[2], 0) >= 0, "cell 0 taken");
+      check(new_packet_at(3, queues[3], 4) >= 0, "cell 4 taken");
+      for (int i = 0; i < 12; i++) begin
+        check(new_packet_at(i % 2, queues[i%2], refills[i]) >= 0, "refill cell taken");
+      end
+      for (int i = 0; i < 200 && (commit_order.size() != 0 ||
+                                  pipe_todo[0].size() + pipe_todo[1].size() != 0); i++) begin
+        step(1);
+        deferred += $countones(dut.u_queues.splice_defer);
+      end
+      settle(2000);
+      $display("bank 5 refills: %0d slot cycles held back for the bank", deferred);
+      check(deferred >= 3, "the old tails never met on bank 5, the case is void");
       beat_rate = 80;
       drain();
     end
