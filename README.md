@@ -127,7 +127,7 @@ installs missing packages and calls the test command.
 | Committed-prefix decision rule, C model | Over 1,000,000 cycles at 65,536 cells: 1.68 decisions per cycle and ingress ready 100 % with 129-byte arrivals all pushing out, 2.98 decisions per cycle at 64-byte line rate with equal ports, tied victim ports and one hot victim queue, 0.006 % inversions on the model's stress mix, every verdict within 8 cycles and every decision equal to a serial reference. Not yet in the RTL (doc/decision_loop.rst) | `make loop-model LOOP_CYCLES=1000000` |
 | Cells, registers, area, full size | 2,168,713 cells, 173,090 registers, 819,891 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle, eight grants in every cycle of a measured window, sixteen cells freed in one cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
-| Mutants | 57 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
+| Mutants | 58 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 | Ingress rate, every arrival admitted | 2.976 decisions a cycle over four pipes against 2.977 offered at 64 bytes and 1.678 against 1.678 at 129 bytes, descriptor ready in 100 % of cycles (99.9 % required), 2.00 addresses a cycle per pipe with 9,216-byte packets (2.00 required), at 16,384 cells, in both builds | `make test` (`rate_ingress_64`, `rate_ingress_129`, `rate_ingress_jumbo`) |
 | Dequeue rate per port | 0.200 one-cell packets a cycle (0.372 required), also with one class a port, and 0.167 two-cell packets (0.21 required), at 16,384 cells | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`, listed known failures) |
@@ -151,7 +151,7 @@ machine's memory.
 | Item | Reason |
 |---|---|
 | Timing at 400 MHz missed by 10.6 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 10,587 ps, and `occupancy` and `link_mem` by 745 and 504 ps (doc/synthesis.rst). In the DT build `admit` misses by 2,061 ps, on the paths from the dequeue starts to the corrected port lengths (`make synth-unit-admit SYNTH_PARAMETERS_admit="NUM_CELLS=65536 PUSHOUT=0 READ_LATENCY=4"`), so its plain chain does not meet the clock either. A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The committed-prefix loop that replaces it has its rule and a cycle-level C model (doc/decision_loop.rst, `make loop-model`), reviewed (CP-1 to CP-8), but no RTL in the block (design review DR-8, DR-11, DR-20). |
-| Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `reset_lanes` and `four_queue_claims` fail and are listed in `dv/tests/known_issues.tsv`. In `four_queue_claims` the four lanes fall into two pairs one cycle apart after a link RAM bank conflict of their first walks, so the eight-cell round never has events of the four queues in one cycle. |
+| Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `reset_lanes` and `four_queue_claims` fail and are listed in `dv/tests/known_issues.tsv`. In `four_queue_claims` the four lanes fall into two pairs one cycle apart after the interior runs of two walkers' first walks meet on one link RAM bank, so the eight-cell round never has events of the four queues in one cycle. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
 | Priority inversions at full size | On the three-class stress mix at 65,536 cells over 1,000,000 cycles, 6.37 % of push-outs take another victim class than the exact policy (target 0.5 %, missed), a further 11.40 % are evictions that a straddler's surplus would have avoided, and policy drops that the exact policy would push out come to 6.76 % of push-outs, with 72.3 % of arrivals meeting a full buffer (one run of the `target_stress_mix_full` row of `make targets`). In `target_ingress_full` 56.0 % of push-outs take another victim class. The windows limit what a class offers, which the present specification allows and the requirements' policy does not. |
