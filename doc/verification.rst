@@ -642,6 +642,7 @@ Assertion                   Fault in the copy                                Tes
 ``a_settle_splice_above``   walk's tail view taken after the cycle's splice  ``unit_link_mem``           with ``a_named_place``, cycle 304
 ``a_evict_newest``          walk's ``P`` view taken after the cycle's splice ``tb_link_mem`` with twin   after ``a_named_place``, 911
 ``a_slot_wait``             bank rule of the waited slot, then the lower one ``unit_link_mem``           first, tb cycle 2147
+``a_splice_banks_apart``    bank test on the tail before the cycle's unlink  ``lanes_random``            first, cycle 9882
 ``a_first_taken``           pop hold read at the wrong bank (two faults)     ``unit_free_cells``         first, cycles 156 and 988
 ``a_merge_progress``        source pointer wraps one early                   ``unit_free_cells``         after ``a_first_taken``, 14217
 ``a_succ_turns``            turn flag never set, rotation inverted, wrong    ``lanes_random``,           not fired
