@@ -253,23 +253,23 @@ module sbm_link_mem #(
   // builder has no write left, and the picks are taken in order up to the
   // first missing ticket, a queue repeated among the picks or held in a slot,
   // or the last free slot, so the packets in the slots are on distinct queues.
-  wire [        SPLICES-1:0] commit_busy;
-  wire [        SPLICES-1:0] splice;
-  reg  [       TICKET_W-1:0] commit_ticket_reg;
-  reg  [  SPLICES*PIPES-1:0] pick_match;
-  reg  [SPLICES*QUEUE_W-1:0] pick_queue;
-  reg  [        SPLICES-1:0] pick_take;
-  reg  [         SLOT_W-1:0] pick_count;
-  reg  [          PIPES-1:0] take_pipes;
-  reg  [        SPLICES-1:0] slot_take;
-  reg  [  SPLICES*PIPES-1:0] slot_match;
-  reg  [SPLICES*QUEUE_W-1:0] slot_queue;
+  wire [         SPLICES-1:0] commit_busy;
+  wire [         SPLICES-1:0] splice;
+  reg  [        TICKET_W-1:0] commit_ticket_reg;
+  reg  [   SPLICES*PIPES-1:0] pick_match;
+  reg  [ SPLICES*QUEUE_W-1:0] pick_queue;
+  reg  [         SPLICES-1:0] pick_take;
+  reg  [          SLOT_W-1:0] pick_count;
+  reg  [           PIPES-1:0] take_pipes;
+  reg  [         SPLICES-1:0] slot_take;
+  reg  [   SPLICES*PIPES-1:0] slot_match;
+  reg  [ SPLICES*QUEUE_W-1:0] slot_queue;
   reg  [SPLICES*TICKET_W-1:0] slot_ticket;
-  wire [SPLICES*QUEUE_W-1:0] splice_queue;
+  wire [ SPLICES*QUEUE_W-1:0] splice_queue;
   wire [SPLICES*TICKET_W-1:0] splice_ticket;
 
-  wire [        SPLICES-1:0] slot_free = ~commit_busy | splice;
-  wire [        SPLICES-1:0] slot_held = commit_busy & ~splice;
+  wire [         SPLICES-1:0] slot_free = ~commit_busy | splice;
+  wire [         SPLICES-1:0] slot_held = commit_busy & ~splice;
 
   always @* begin : group
     integer pick_index;
