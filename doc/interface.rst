@@ -43,11 +43,11 @@ Parameter        Default     Meaning
 ``NUM_CELLS``    65536       Buffer cells, a power of two from 256 to 65,536.
 ``READ_LATENCY`` 4           Cycles the packet buffer needs to read a cell after
                              its dequeue handshake (1 to 15).
-``EVICT_WINDOW`` 243874256   Longest time in cycles from a push-out verdict to
+``EVICT_WINDOW`` 988876656   Longest time in cycles from a push-out verdict to
                              the last eviction event of its claim, derived from
                              the design and not settable. It is
-                             ``608336 + 3712 * (NUM_CELLS - 1)``, 4,405,712 at
-                             1,024 cells (see Evictions).
+                             ``608856 + 15080 * (NUM_CELLS - 1)``, 16,035,696
+                             at 1,024 cells (see Evictions).
 ================ =========== =====================================================
 
 Ports
@@ -167,7 +167,7 @@ beat of a packet appears no earlier than its verdict.
 
 While ``m_wr_ready`` of its pipe is high, the last address of a packet with
 its verdict in cycle ``v`` is accepted by cycle ``v + EVICT_WINDOW + 53636``
-(4,459,348 cycles at 1,024 cells), so a longer wait is a hang. The bound is
+(16,089,332 cycles at 1,024 cells), so a longer wait is a hang. The bound is
 derived from the design description. Every cell that the verdict counts on is
 released at the ports by cycle ``v + EVICT_WINDOW``, because it is free, is
 read, or belongs to a packet of a claim decided by then. The released runs of
@@ -212,8 +212,8 @@ Commit          ``c``, the last ``m_wr`` handshake of     ``S(c+1)``, so the dec
                 the packet                                of cycle ``c + 2`` see it
 Dequeue free    ``h``, a non-empty ``m_deq`` handshake    ``F`` rises by one in
                                                           ``S(h + READ_LATENCY + 1)``
-Beyond report   ``e``, the ``m_evict`` event of a packet  Its cover and surplus in ``S(e+1)``
-                evicted for a beyond-window claim
+Beyond report   ``e``, the ``m_evict`` event of a packet  Its cover, credit and surplus in
+                evicted for a beyond-window claim         ``S(e+1)``
 Register write  ``w``, the APB access phase of a          Decisions from cycle ``w + 2`` on
                 ``RESV`` or ``ALPHA`` write
 Dequeue start   ``g``, two cycles before the first beat   Applied in cycle ``g``, before the
@@ -248,8 +248,9 @@ The policy is defined on the following state.
 * For each queue, its tracked list ``T(q)`` and window ``W(q)`` (below), and
   ``O(q)``, the eligible cells outside the window, which is ``elig(q)`` less
   the cells of the window's packets.
-* For each queue, its outstanding beyond-window cells ``X(q)`` and, while
-  ``X(q) > 0``, ``cells_below(q)`` (see Claimed region).
+* For each queue, its outstanding beyond-window cells ``X(q)``, summed over
+  all claims on ``q``, and, while ``X(q) > 0``, ``cells_below(q)`` (see
+  Claimed region).
 * For each queue, ``commit_seq(q)``, the number of packets committed to ``q``
   since reset, modulo 2^16.
 * For each port ``p``, its length ``plen(p)``, the sum of ``len`` over its
@@ -283,10 +284,10 @@ again the top entries of ``T(q)``. Entries from below it therefore move in
 packet which entered the window by the refill is a *refilled claim*, and the
 testbench counts the packets so named.
 
-When step 8b takes beyond-window cells from a queue whose ``X(q)`` was 0,
-every entry left in ``T(q)`` leaves it in the same decision, because these
-packets lie in or under the new claimed region. Packets that leave the window
-afterwards lie above the region and are tracked as above.
+When step 8b takes beyond-window cells from a queue, every entry left in
+``T(q)`` leaves it in the same decision, because these packets lie in or
+under the cells just claimed. Packets that leave the window afterwards lie
+above them and are tracked as above.
 
 A start of a packet that is in ``T(q)`` removes its entry, which is then the
 bottom entry of the list.
@@ -311,8 +312,6 @@ For an arrival of ``n`` cells to queue ``a`` on port ``pa`` with class
 6. Each allowed class ``c`` offers ``offer(c)`` cells of queue
    ``q = v * 8 + c``. With ``resv(c) = 0`` the offer is ``elig(q)``. With a
    reservation the offer is ``max(0, min(elig(q), len(q) - resv(c) - 71))``.
-   While ``X(q) > 0`` the offer is further limited to the cells of the window
-   of ``q``.
 7. If the offers of the allowed classes add up to less than ``d`` the verdict
    is ``DROP_POLICY`` and nothing changes.
 8. Otherwise the verdict is ``ADMIT_PUSHOUT``. The allowed classes are taken
@@ -325,8 +324,8 @@ For an arrival of ``n`` cells to queue ``a`` on port ``pa`` with class
    b. If ``d`` is still not covered and the class has taken less than
       ``offer(c)``, the window is empty. The class then takes
       ``x = min(rest, offer(c) - taken)`` beyond-window cells, where ``rest``
-      is the uncovered part of ``d``. ``X(q)`` rises by ``x`` and the claimed
-      region of ``q`` is set (see Claimed region).
+      is the uncovered part of ``d``. ``X(q)`` rises by ``x`` and
+      ``cells_below(q)`` is set (see Claimed region).
 
    ``len(q)``, ``elig(q)`` and ``plen(v)`` fall by the class's take. The
    surplus is the total take less ``d``, 0 to 71 cells, because only the last
@@ -341,56 +340,86 @@ the same cycle can use it. A claim may span any number of classes, so a
 Claimed region
 ~~~~~~~~~~~~~~
 
-When step 8b takes ``x`` cells from a queue whose ``X(q)`` was 0, the region
-is the top ``x`` cells of the cells outside the window, and
-``cells_below(q) = O(q) - x`` with ``O(q)`` taken before the claim. While the
-region exists, packets that leave the window land above it, so they add to
-``O(q)`` and not to ``cells_below(q)``. Step 6 limits every offer of ``q`` to
-its window, so a second beyond-window claim on ``q`` cannot happen before
-``X(q)`` is back at 0. A packet that holds the lowest cells of the region and
-cells below it is the straddler. Its cells below the region stay in
-``elig(q)``, and it stays an eligible packet, until its eviction report
-enters the state in ``S(e+1)``.
+The cells that step 8b takes from a queue form its claimed region, which
+exists while ``X(q) > 0``. Any number of claims on ``q`` may be outstanding at
+once. Each takes the top ``x`` cells outside the window at its decision, so
+its cells may lie above those of earlier claims or reach below them.
+``cells_below(q)`` is a count, kept by the rules below, that never exceeds
+the eligible cells lying under every packet that an outstanding claim on
+``q`` evicts, and the start rule (see Dequeue) compares against it. After step 8b
+the window of ``q`` stays empty for the rest of the decision cycle, so
+``elig(q)`` then holds only cells outside the window. The count is kept as
+follows.
+
+* A claim that takes beyond-window cells from ``q`` while ``X(q)`` is 0 sets
+  ``cells_below(q)`` to ``elig(q)`` after the claim.
+* A claim that takes beyond-window cells from ``q`` while ``X(q) > 0`` sets
+  ``cells_below(q)`` to the smaller of its value and ``elig(q)`` after the
+  claim.
+* A start lowers it by the cells of the started packet.
+* A straddler's surplus lowers it by the surplus, to no less than 0 (see
+  Evictions).
+
+Packets that leave the window while the region exists land above the claimed
+cells, so they add to ``O(q)`` and not to ``cells_below(q)``. The region ends
+when ``X(q)`` returns to 0, and ``cells_below(q)`` has no meaning until the
+next claim.
 
 Evictions
 ~~~~~~~~~
 
-Claims of one queue are served in decision order. A claim ``C`` on queue
-``q`` made in decision cycle ``X`` records ``S_C``, the number of packets
-committed to ``q`` that are part of ``S(X-1)`` (commits seen at the ports up
-to cycle ``X-2``), modulo 2^16. When ``C`` is served it evicts, from the live
-list of ``q``, the newest packets committed before ``S_C`` that are neither
-evicted nor started. These are first its named packets, whole, and then, if
-``C`` took ``x > 0`` beyond-window cells, the whole packets below them until
-the ``x`` cells are covered. The last of these may overshoot by ``s`` cells
-(the straddler).
+Claims of one queue are served one at a time in decision order, so every
+event of a packet of ``q`` evicted for a claim comes before every event of a
+packet of ``q`` evicted for a later claim. A claim ``C`` on queue ``q`` made
+in decision cycle ``X`` records ``S_C``, the number of packets committed to
+``q`` that are part of ``S(X-1)`` (commits seen at the ports up to cycle
+``X-2``), modulo 2^16.
+
+The target of ``C`` on ``q`` is its ``x`` less the credit that it receives
+from the straddlers of earlier claims on ``q`` (below). The credit is
+complete before the first event of ``C`` on ``q``. When ``C`` is served it
+evicts, from the live list of ``q``, the newest packets committed before
+``S_C`` that are neither evicted nor started. These are first its named
+packets, whole, and then the whole packets below them until the target is
+covered. The last of these may overshoot by ``s`` cells, and it is the
+straddler of ``C``. A claim whose target is 0 evicts only its named packets.
 
 Every evicted packet produces exactly one event on one of the four
 ``m_evict`` lanes, carrying the queue, the packet's first cell (its first
 address on ``m_wr``) and its cell count. The event comes in a cycle after the
-verdict of its claim. Events have no backpressure, a lane carries at most one
-event per cycle, and the order of events is free. The cells of an evicted
-packet are free from the cycle after its event.
+verdict of its claim. Events have no backpressure and a lane carries at most
+one event per cycle. Apart from the order of claims on one queue, the order
+of events is free. The cells of an evicted packet are free from the cycle
+after its event.
 
 Every eviction that a claim implies must appear within ``EVICT_WINDOW``
 cycles of its verdict. For a push-out verdict in cycle ``v``, the events of
 all the packets that its claim evicts, in every class it takes from, come in
-cycles ``v + 1`` to ``v + EVICT_WINDOW``, where ``EVICT_WINDOW = 608336 +
-3712 * (NUM_CELLS - 1)``. That is 4,405,712 cycles at 1,024 cells, 31,013,328
-at 8,192 and 243,874,256 at 65,536. The bound is a worst case over all
-traffic, derived in the design description. Most of it is the walk of a claim
-that takes only beyond-window cells from a queue, which reads the record of
-every packet committed to the queue after the claim. Every simulation run is
-checked against it.
+cycles ``v + 1`` to ``v + EVICT_WINDOW``, where ``EVICT_WINDOW = 608856 +
+15080 * (NUM_CELLS - 1)``. That is 16,035,696 cycles at 1,024 cells,
+124,129,136 at 8,192 and 988,876,656 at 65,536. The bound is a worst case
+over all traffic, derived in the design description. Most of it is the walks
+of claims that take only beyond-window cells from a queue, each of which
+reads the record of every packet committed to the queue after its claim.
+Every simulation run is checked against it.
 
 Named packets were fully accounted for at the decision, so their events
-change nothing in the state. Each packet evicted for the beyond part covers
-its own cells of the claim's ``x`` and the straddler covers the rest of
-``x``, whatever the order of the events, and ``X(q)`` falls by a packet's
-cover in ``S(e+1)``. The straddler's ``s`` uncovered cells are surplus. In ``S(e+1)``
-``len(q)``, ``elig(q)``, ``plen`` and ``cells_below(q)`` fall by ``s`` and
-``F`` rises by ``s``. The region ends when ``X(q)`` reaches 0. A started
-packet is never evicted, and an evicted packet never starts.
+change nothing in the state. Each packet evicted for a target covers its own
+cells of the target and the straddler covers the rest, whatever the order of
+the events of the claim, and ``X(q)`` falls by a packet's cover in
+``S(e+1)``.
+
+The ``s`` uncovered cells of a straddler go first to the later claims on
+``q``. A claim's outstanding beyond cells are its ``x`` less its covers and
+less the credit it has received, and ``Xl`` is the sum of them over the
+claims on ``q`` decided after the straddler's claim, including the claims of
+decision cycle ``e + 1``. The straddler's credit is ``k = min(s, Xl)``. It is
+handed to those claims in decision order, each taking at most its own
+outstanding beyond cells, and ``X(q)`` falls by ``k`` in ``S(e+1)``. The rest,
+``u = s - k``, is surplus. In ``S(e+1)`` ``len(q)``, ``elig(q)`` and ``plen``
+fall by ``u``, ``cells_below(q)`` falls by ``u`` to no less than 0, and ``F``
+rises by ``u``. The region ends when ``X(q)`` reaches 0. A started packet is
+never evicted, and an evicted packet never starts.
 
 Same-cycle meetings
 ~~~~~~~~~~~~~~~~~~~
@@ -402,7 +431,11 @@ Same-cycle meetings
   one-packet queue: the claim named the packet, so the start finds no
   eligible packet and the response is empty.
 * Two arrivals in one cycle: pipe order, as above, with the surplus of the
-  first free for the second.
+  first free for the second. Both may take beyond-window cells from one
+  queue.
+* A straddler's report in cycle ``e`` and a beyond-window claim on its queue
+  in decision cycle ``e + 1``: the claim saw the straddler's uncovered cells
+  in ``elig(q)``, it counts in ``Xl`` and it can receive credit.
 * A commit and an eviction walk on the same queue: the commit is never held
   by the walk. Named packets lie below any packet committed after their
   claim, so the walk unlinks them from the middle of the list.
@@ -464,11 +497,12 @@ given out on ``m_wr``. Every beat carries the packet's byte length in
 ``m_deq_first`` and ``m_deq_last`` high and the cell and length zero.
 
 The oldest eligible packet of queue ``q``, of ``c`` cells, may start when
-``elig(q) > 0`` and, while ``X(q) > 0``, ``c <= cells_below(q)``. Named
-packets and packets whose cells all lie in the claimed region are not
-eligible. A straddler is eligible but never meets the second condition, so
-once it is the oldest eligible packet its queue starts nothing until the
-region ends.
+``elig(q) > 0`` and, while ``X(q) > 0``, ``c <= cells_below(q)``. Here named
+packets are not eligible, and every other committed packet of ``q`` that is
+neither started nor evicted is. While ``X(q) > 0``, a packet that an
+outstanding claim evicts for its target, the straddler included, never meets
+the second condition, so once such a packet is the oldest eligible one its
+queue starts nothing until the region ends.
 A start removes the packet. ``len(q)``, ``elig(q)`` and ``plen`` fall by
 ``c``, ``cells_below(q)`` falls by ``c`` while a region exists, and the
 packet's tracked entry, if it has one, leaves ``T(q)``. Nothing else
