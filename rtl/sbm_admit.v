@@ -27,7 +27,6 @@ module sbm_admit #(
     input wire [ 64*`SBM_WINDOW_PACKETS*`SBM_PKT_CELLS_W-1:0] occ_window_cells,
     input wire [64*`SBM_WINDOW_PACKETS*$clog2(NUM_CELLS)-1:0] occ_window_first,
     input wire [                  64*`SBM_WINDOW_COUNT_W-1:0] occ_window_count,
-    input wire [                                        63:0] occ_beyond_open,
     input wire [                           64*`SBM_SEQ_W-1:0] occ_commit_seq,
 
     input wire [ 7:0] occ_start_valid,
@@ -48,6 +47,7 @@ module sbm_admit #(
     input wire [                 3:0] po_report_valid,
     input wire [                 3:0] po_report_beyond,
     input wire [4*`SBM_SURPLUS_W-1:0] po_report_surplus,
+    input wire [  `SBM_SURPLUS_W+1:0] occ_report_credit,
 
     input wire tree_afull,
     input wire po_claim_afull,
@@ -58,7 +58,7 @@ module sbm_admit #(
     output wire [ 8*($clog2(NUM_CELLS)+1)-1:0] dec_port_len,
     output wire [  64*`SBM_WINDOW_COUNT_W-1:0] dec_window_pops,
     output wire [                        63:0] dec_region_open,
-    output wire [        64*`SBM_BEYOND_W-1:0] dec_region_cells,
+    output wire [  64*`SBM_REGION_CELLS_W-1:0] dec_region_cells,
 
     output wire [                 3:0] dec_claim_valid,
     output wire [                11:0] dec_claim_port,
@@ -237,7 +237,6 @@ module sbm_admit #(
       .port_len         (occ_port_len),
       .window_cells     (occ_window_cells),
       .window_count     (occ_window_count),
-      .beyond_open      (occ_beyond_open),
       .start_valid      (occ_start_valid),
       .start_queue      (occ_start_queue),
       .start_cells      (occ_start_cells),
@@ -438,10 +437,11 @@ module sbm_admit #(
     else report_reg <= (PUSHOUT != 0) ? report_sum : {REPORT_W{1'b0}};
   end
 
-  // free budget
+  // free budget, less the straddler cells that occupancy credits to later claims
   wire [NW-1:0] free_next = loop_free
       + {{(NW - CREDIT_W) {1'b0}}, credit_pipe_reg[(CREDIT_STAGES-1)*CREDIT_W+:CREDIT_W]}
-      + {{(NW - REPORT_W) {1'b0}}, report_reg};
+      + {{(NW - REPORT_W) {1'b0}}, report_reg}
+      - {{(NW - REPORT_W) {1'b0}}, (PUSHOUT != 0) ? occ_report_credit : {REPORT_W{1'b0}}};
 
   always @(posedge clk) begin
     if (!rst_n) free_reg <= ALL_CELLS;

@@ -21,7 +21,6 @@ module sbm_admit_loop #(
 
     input wire [64*`SBM_WINDOW_PACKETS*`SBM_PKT_CELLS_W-1:0] window_cells,
     input wire [                 64*`SBM_WINDOW_COUNT_W-1:0] window_count,
-    input wire [                                       63:0] beyond_open,
 
     input wire [ 7:0] start_valid,
     input wire [47:0] start_queue,
@@ -34,7 +33,7 @@ module sbm_admit_loop #(
     output wire [ 8*($clog2(NUM_CELLS)+1)-1:0] port_len_out,
     output wire [  64*`SBM_WINDOW_COUNT_W-1:0] window_pops,
     output wire [                        63:0] region_open,
-    output wire [        64*`SBM_BEYOND_W-1:0] region_cells,
+    output wire [  64*`SBM_REGION_CELLS_W-1:0] region_cells,
 
     output wire [       4*`SBM_VERDICT_W-1:0] code,
     output wire [                        3:0] admitted,
@@ -61,6 +60,7 @@ module sbm_admit_loop #(
   localparam SUM_W = `SBM_WINDOW_SUM_W;
   localparam NAMED_W = `SBM_NAMED_W;
   localparam BEYOND_W = `SBM_BEYOND_W;
+  localparam REGION_W = `SBM_REGION_CELLS_W;
   localparam TAKEN_W = `SBM_TAKEN_W;
   localparam PREFIX_BITS = (ENTRIES + 1) * SUM_W;
   localparam QLEN_BITS = QUEUES * NW;
@@ -230,9 +230,8 @@ module sbm_admit_loop #(
       wire [      QUEUES*DW-1:0] taken_before;
       wire [      QUEUES*DW-1:0] added_before;
       wire [     COUNT_BITS-1:0] pops_before;
-      wire [         QUEUES-1:0] open_before;
       wire [         QUEUES-1:0] region_before;
-      wire [QUEUES*BEYOND_W-1:0] beyond_before;
+      wire [QUEUES*REGION_W-1:0] beyond_before;
 
       wire [             DW-1:0] spent_after;
       wire [       PORTS*DW-1:0] change_after;
@@ -244,9 +243,8 @@ module sbm_admit_loop #(
       wire [      QUEUES*DW-1:0] taken_after;
       wire [      QUEUES*DW-1:0] added_after;
       wire [     COUNT_BITS-1:0] pops_after;
-      wire [         QUEUES-1:0] open_after;
       wire [         QUEUES-1:0] region_after;
-      wire [QUEUES*BEYOND_W-1:0] beyond_after;
+      wire [QUEUES*REGION_W-1:0] beyond_after;
 
       if (pipe == 0) begin : g_first
         assign spent_before  = {DW{1'b0}};
@@ -259,9 +257,8 @@ module sbm_admit_loop #(
         assign taken_before  = start_taken;
         assign added_before  = {QUEUES * DW{1'b0}};
         assign pops_before   = {COUNT_BITS{1'b0}};
-        assign open_before   = beyond_open;
         assign region_before = {QUEUES{1'b0}};
-        assign beyond_before = {QUEUES * BEYOND_W{1'b0}};
+        assign beyond_before = {QUEUES * REGION_W{1'b0}};
       end else begin : g_next
         assign spent_before  = g_step[pipe-1].spent_after;
         assign change_before = g_step[pipe-1].change_after;
@@ -273,7 +270,6 @@ module sbm_admit_loop #(
         assign taken_before  = g_step[pipe-1].taken_after;
         assign added_before  = g_step[pipe-1].added_after;
         assign pops_before   = g_step[pipe-1].pops_after;
-        assign open_before   = g_step[pipe-1].open_after;
         assign region_before = g_step[pipe-1].region_after;
         assign beyond_before = g_step[pipe-1].beyond_after;
       end
@@ -305,7 +301,6 @@ module sbm_admit_loop #(
           .pops_in          (pops_before),
           .taken_in         (taken_before),
           .added_in         (added_before),
-          .open_in          (open_before),
           .region_in        (region_before),
           .beyond_in        (beyond_before),
           .spent_out        (spent_after),
@@ -318,7 +313,6 @@ module sbm_admit_loop #(
           .pops_out         (pops_after),
           .taken_out        (taken_after),
           .added_out        (added_after),
-          .open_out         (open_after),
           .region_out       (region_after),
           .beyond_out       (beyond_after),
           .code             (code[pipe*CODE_W+:CODE_W]),
@@ -390,8 +384,7 @@ module sbm_admit_loop #(
   assign region_cells   = g_step[PIPES-1].beyond_after;
 
   // carried values that the last arrival leaves unused
-  wire unused_open = ^{
-    g_step[PIPES-1].open_after,
+  wire unused_carried = ^{
     g_step[PIPES-1].elig_after,
     g_step[PIPES-1].room_after,
     g_step[PIPES-1].least_after,

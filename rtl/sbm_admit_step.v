@@ -29,9 +29,8 @@ module sbm_admit_step #(
     input wire [64*`SBM_WINDOW_COUNT_W-1:0] pops_in,
     input wire [       64*`SBM_DELTA_W-1:0] taken_in,
     input wire [       64*`SBM_DELTA_W-1:0] added_in,
-    input wire [                      63:0] open_in,
     input wire [                      63:0] region_in,
-    input wire [      64*`SBM_BEYOND_W-1:0] beyond_in,
+    input wire [64*`SBM_REGION_CELLS_W-1:0] beyond_in,
 
     output reg [          `SBM_DELTA_W-1:0] spent_out,
     output reg [        8*`SBM_DELTA_W-1:0] port_change_out,
@@ -43,9 +42,8 @@ module sbm_admit_step #(
     output reg [64*`SBM_WINDOW_COUNT_W-1:0] pops_out,
     output reg [       64*`SBM_DELTA_W-1:0] taken_out,
     output reg [       64*`SBM_DELTA_W-1:0] added_out,
-    output reg [                      63:0] open_out,
     output reg [                      63:0] region_out,
-    output reg [      64*`SBM_BEYOND_W-1:0] beyond_out,
+    output reg [64*`SBM_REGION_CELLS_W-1:0] beyond_out,
 
     output reg [       `SBM_VERDICT_W-1:0] code,
     output reg                             admitted,
@@ -73,6 +71,7 @@ module sbm_admit_step #(
   localparam SUM_W = `SBM_WINDOW_SUM_W;
   localparam NAMED_W = `SBM_NAMED_W;
   localparam BEYOND_W = `SBM_BEYOND_W;
+  localparam REGION_W = `SBM_REGION_CELLS_W;
   localparam TAKEN_W = `SBM_TAKEN_W;
   localparam DW = `SBM_DELTA_W;
   localparam PREFIX_BITS = (ENTRIES + 1) * SUM_W;
@@ -118,7 +117,6 @@ module sbm_admit_step #(
     integer queue;
     integer entry;
     reg [COUNT_W-1:0] count;
-    reg [SUM_W-1:0] left;
     reg [ENTRIES:0] reached;
     reg [ENTRIES:0] live;
     reg [COUNT_W-1:0] stop;
@@ -130,17 +128,12 @@ module sbm_admit_step #(
 
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
       count  = window_count[queue*COUNT_W+:COUNT_W];
-      left   = left_in[queue*SUM_W+:SUM_W];
       least  = least_in[queue*DW+:DW];
       capped = least;
       if (least < $signed({DW{1'b0}})) capped = {DW{1'b0}};
       if (least > $signed(MAX_CELLS)) capped = MAX_CELLS;
       full = capped[OFFER_W-1:0];
-      if (open_in[queue] && capped > $signed({{(DW - SUM_W) {1'b0}}, left}))
-        full = left[OFFER_W-1:0];
 
-      // An open region limits the offer to the window, which only the last entry covers.
-      // The compares use the capped offer so that they need not wait for that limit.
       reached[0] = 1'b0;
       live[0] = 1'b0;
       cells = {TAKEN_W{1'b0}};
@@ -151,8 +144,7 @@ module sbm_admit_step #(
                           window_prefix[(queue*(ENTRIES+1)+entry)*SUM_W+:SUM_W]}) -
             $signed({{(DW - SUM_W) {1'b0}}, base_in[queue*SUM_W+:SUM_W]}) - capped;
         live[entry] = entry <= count && entry > pops_in[queue*COUNT_W+:COUNT_W];
-        reached[entry] = live[entry]
-            && (!excess[DW-1] || (open_in[queue] && entry[COUNT_W-1:0] == count));
+        reached[entry] = live[entry] && !excess[DW-1];
       end
       stop = first_set(reached, count);
       for (entry = 1; entry <= ENTRIES; entry = entry + 1) begin
@@ -416,7 +408,6 @@ module sbm_admit_step #(
     pops_out = pops_in;
     taken_out = taken_in;
     added_out = added_in;
-    open_out = open_in;
     region_out = region_in;
     beyond_out = beyond_in;
     admitted = 1'b0;
@@ -474,9 +465,9 @@ module sbm_admit_step #(
         pops_out[queue*COUNT_W+:COUNT_W] = pops_in[queue*COUNT_W+:COUNT_W]
             + class_named[class_index*NAMED_W+:NAMED_W];
         if (class_beyond[class_index*BEYOND_W+:BEYOND_W] != {BEYOND_W{1'b0}}) begin
-          open_out[queue] = 1'b1;
           region_out[queue] = 1'b1;
-          beyond_out[queue*BEYOND_W+:BEYOND_W] = class_beyond[class_index*BEYOND_W+:BEYOND_W];
+          beyond_out[queue*REGION_W+:REGION_W] = beyond_in[queue*REGION_W+:REGION_W]
+              + {{(REGION_W - BEYOND_W) {1'b0}}, class_beyond[class_index*BEYOND_W+:BEYOND_W]};
         end
 
         named[class_index*NAMED_W+:NAMED_W] = class_named[class_index*NAMED_W+:NAMED_W];

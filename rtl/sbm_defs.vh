@@ -105,7 +105,7 @@
 
 // eviction deadline in cycles, from a push-out verdict to the unlink of the
 // last walk of its claim, which follows the event of the claim's last packet
-`define SBM_EVICT_WINDOW(cells) (608336 + 3712 * ((cells) - 1))
+`define SBM_EVICT_WINDOW(cells) (608856 + 15080 * ((cells) - 1))
 
 // per-queue windows and commit sequence
 `define SBM_WINDOW_PACKETS  16
@@ -138,6 +138,13 @@
 // eviction report covered and surplus cells
 `define SBM_COVERED_W       7
 `define SBM_SURPLUS_W       7
+
+// beyond cells that the four arrivals of a cycle claim from one queue
+`define SBM_REGION_CELLS_W  9
+
+// cycles a queue stays held after a walk's unlink, so that the straddler
+// credit reaches the push-out engine before the next walk of the queue
+`define SBM_WALK_HOLD       2
 
 // narrow signed changes within one decision cycle, and the bound that saturated counts keep
 `define SBM_DELTA_W         12

@@ -12,7 +12,7 @@ module sbm_occupancy #(
     input wire [ 8*($clog2(NUM_CELLS)+1)-1:0] dec_port_len,
     input wire [  64*`SBM_WINDOW_COUNT_W-1:0] dec_window_pops,
     input wire [                        63:0] dec_region_open,
-    input wire [        64*`SBM_BEYOND_W-1:0] dec_region_cells,
+    input wire [  64*`SBM_REGION_CELLS_W-1:0] dec_region_cells,
 
     input wire [                    3:0] tr_append_valid,
     input wire [                    3:0] tr_append_last,
@@ -25,6 +25,11 @@ module sbm_occupancy #(
     input wire [                 3:0] po_report_beyond,
     input wire [4*`SBM_COVERED_W-1:0] po_report_covered,
     input wire [4*`SBM_SURPLUS_W-1:0] po_report_surplus,
+
+    output wire [  `SBM_SURPLUS_W+1:0] occ_report_credit,
+    output wire [                 3:0] occ_credit_valid,
+    output wire [                23:0] occ_credit_queue,
+    output wire [4*`SBM_SURPLUS_W-1:0] occ_credit_cells,
 
     input wire [63:0] lm_head_valid,
     input wire [64*7-1:0] lm_head_cells,
@@ -48,7 +53,6 @@ module sbm_occupancy #(
     output wire [ 64*`SBM_WINDOW_PACKETS*`SBM_PKT_CELLS_W-1:0] occ_window_cells,
     output wire [64*`SBM_WINDOW_PACKETS*$clog2(NUM_CELLS)-1:0] occ_window_first,
     output wire [                  64*`SBM_WINDOW_COUNT_W-1:0] occ_window_count,
-    output wire [                                        63:0] occ_beyond_open,
     output wire [                           64*`SBM_SEQ_W-1:0] occ_commit_seq,
 
     output wire [   ($clog2(NUM_CELLS)+1)-1:0] occ_resv_total,
@@ -72,9 +76,9 @@ module sbm_occupancy #(
   localparam ENTRIES = `SBM_WINDOW_PACKETS;
   localparam COUNT_W = `SBM_WINDOW_COUNT_W;
   localparam SEQ_W = `SBM_SEQ_W;
-  localparam BEYOND_W = `SBM_BEYOND_W;
   localparam COVERED_W = `SBM_COVERED_W;
   localparam SURPLUS_W = `SBM_SURPLUS_W;
+  localparam REGION_W = `SBM_REGION_CELLS_W;
   localparam LANES = 4;
   localparam ENTRY_W = CW + CELLS_W;
   localparam WINDOW_W = ENTRIES * ENTRY_W;
@@ -163,6 +167,7 @@ module sbm_occupancy #(
 
   // claimed regions, tracked lists, windows and commit counts
   wire [              QUEUES-1:0] beyond_open;
+  wire [           QLEN_BITS-1:0] beyond_cells;
   wire [           QLEN_BITS-1:0] below_cells;
   wire [     QUEUES*WINDOW_W-1:0] window;
   wire [      QUEUES*COUNT_W-1:0] window_count;
@@ -170,10 +175,91 @@ module sbm_occupancy #(
   wire [  QUEUES*TRACK_SUM_W-1:0] track_sum;
   wire [        QUEUES*SEQ_W-1:0] commit_seq;
   wire [              QUEUES-1:0] head_named;
-  wire [              QUEUES-1:0] straddler_oldest;
+
+  // A straddler's uncovered cells go first to the outstanding beyond cells of
+  // the later claims on its queue, this cycle's claims included, and only the
+  // rest is surplus. One walk of a queue runs at a time, so at most one lane
+  // reports a queue in a cycle.
+  reg  [     LANES*SURPLUS_W-1:0] lane_credit;
+  reg  [           SURPLUS_W+1:0] credit_total;
+  reg  [    QUEUES*SURPLUS_W-1:0] queue_credit;
+  reg  [           QLEN_BITS-1:0] queue_surplus;
+  reg  [              QUEUES-1:0] straddler_report;
+
+  always @* begin : straddler_credit
+    integer lane;
+    integer queue;
+    reg [QUEUE_W-1:0] at;
+    reg [NW-1:0] later;
+    reg [SURPLUS_W-1:0] leftover;
+    reg [SURPLUS_W-1:0] credit;
+
+    credit_total = {(SURPLUS_W + 2) {1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      at = report_queue_reg[lane*QUEUE_W+:QUEUE_W];
+      leftover = report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W];
+      later = beyond_cells[at*NW+:NW]
+          - {{(NW - COVERED_W) {1'b0}}, report_covered_reg[lane*COVERED_W+:COVERED_W]}
+          + {{(NW - REGION_W) {1'b0}}, dec_region_cells[at*REGION_W+:REGION_W]};
+      credit = (later < {{(NW - SURPLUS_W) {1'b0}}, leftover}) ? later[SURPLUS_W-1:0] : leftover;
+      if (!report_valid_reg[lane]) credit = {SURPLUS_W{1'b0}};
+      lane_credit[lane*SURPLUS_W+:SURPLUS_W] = credit;
+      credit_total = credit_total + {2'b00, credit};
+    end
+
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      credit   = {SURPLUS_W{1'b0}};
+      leftover = {SURPLUS_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
+        begin
+          credit   = credit | lane_credit[lane*SURPLUS_W+:SURPLUS_W];
+          leftover = leftover | report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W];
+        end
+      end
+      queue_credit[queue*SURPLUS_W+:SURPLUS_W] = credit;
+      queue_surplus[queue*NW+:NW] = {{(NW - SURPLUS_W) {1'b0}}, leftover - credit};
+    end
+  end
+
+  // apart from the credit, because the start grants read it and the loop reads the grants
+  always @* begin : straddler_reports
+    integer lane;
+    integer queue;
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      straddler_report[queue] = 1'b0;
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0]
+            && report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W] != {SURPLUS_W{1'b0}})
+          straddler_report[queue] = 1'b1;
+      end
+    end
+  end
+
+  assign occ_report_credit = credit_total;
+
+  // credits to the push-out engine, which takes them off the next walks of the queue
+  reg [          LANES-1:0] credit_valid_reg;
+  reg [  LANES*QUEUE_W-1:0] credit_queue_reg;
+  reg [LANES*SURPLUS_W-1:0] credit_cells_reg;
+
+  always @(posedge clk) begin : credit_outputs
+    integer lane;
+    if (!rst_n) credit_valid_reg <= {LANES{1'b0}};
+    else begin
+      for (lane = 0; lane < LANES; lane = lane + 1)
+      credit_valid_reg[lane] <= (lane_credit[lane*SURPLUS_W+:SURPLUS_W] != {SURPLUS_W{1'b0}});
+    end
+    credit_queue_reg <= report_queue_reg;
+    credit_cells_reg <= lane_credit;
+  end
+
+  assign occ_credit_valid = credit_valid_reg;
+  assign occ_credit_queue = credit_queue_reg;
+  assign occ_credit_cells = credit_cells_reg;
 
   // the head is tracked when nothing eligible lies below the tracked list
-  reg  [              QUEUES-1:0] head_tracked;
+  reg [QUEUES-1:0] head_tracked;
 
   always @* begin : tracked_heads
     integer queue;
@@ -207,9 +293,9 @@ module sbm_occupancy #(
       below = !beyond_open[queue] || (head_cells <= below_cells[queue*NW+:NW]);
       shown = lm_head_valid[queue] && !head_named[queue];
       grant[port] = dq_start_req[port] && (elig != {NW{1'b0}}) && shown && below &&
-          !straddler_oldest[queue];
-      empty[port] = dq_start_req[port] && ((elig == {NW{1'b0}}) || straddler_oldest[queue] ||
-          (shown && !below));
+          !straddler_report[queue];
+      empty[port] = dq_start_req[port] && ((elig == {NW{1'b0}}) ||
+          (shown && !below && !straddler_report[queue]));
       start_queue[port*QUEUE_W+:QUEUE_W] = queue;
       start_cells[port*CELLS_W+:CELLS_W] = grant[port] ? head_cells[CELLS_W-1:0] : {CELLS_W{1'b0}};
 
@@ -242,12 +328,9 @@ module sbm_occupancy #(
     elig_next = dec_queue_elig;
     plen_next = dec_port_len;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
-      surplus   = {NW{1'b0}};
+      surplus   = queue_surplus[queue*NW+:NW];
       committed = {NW{1'b0}};
       for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
-          surplus = surplus
-              + {{(NW - SURPLUS_W) {1'b0}}, report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W]};
         if (commit_valid_reg[lane] && commit_queue_reg[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
           committed = committed
               + {{(NW - CELLS_W) {1'b0}}, commit_cells_reg[lane*CELLS_W+:CELLS_W]};
@@ -268,7 +351,7 @@ module sbm_occupancy #(
         reg [TRACK_SUM_W-1:0] track_sum_reg;
         reg [SUM_W-1:0] floor_reg;
         reg [COUNT_W-1:0] count_reg;
-        reg [BEYOND_W-1:0] beyond_reg;
+        reg [NW-1:0] beyond_reg;
         reg [NW-1:0] below_reg;
         reg [SEQ_W-1:0] seq_reg;
 
@@ -284,10 +367,10 @@ module sbm_occupancy #(
         reg [TRACK_SUM_W-1:0] track_sum_next;
         reg [SUM_W-1:0] floor_next;
         reg [COUNT_W-1:0] count_next;
-        reg [BEYOND_W-1:0] beyond_next;
+        reg [NW-1:0] beyond_next;
         reg [NW-1:0] below_next;
         reg [SEQ_W-1:0] seq_next;
-        reg [NW-1:0] surplus;
+        wire [NW-1:0] surplus = queue_surplus[queue_index*NW+:NW];
         reg [MOVED_ENTRIES*ENTRY_W-1:0] moved;
         reg [MOVED_ENTRIES*SUM_W-1:0] moved_totals;
 
@@ -390,35 +473,32 @@ module sbm_occupancy #(
           else count_next = track_count_next[COUNT_W-1:0];
         end
 
-        // report surplus, in a block of its own because the start grant reads it
-        always @* begin : report_surplus
-          integer lane;
-          surplus = {NW{1'b0}};
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE)
-              surplus = surplus
-                  + {{(NW - SURPLUS_W) {1'b0}}, report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W]};
-          end
-        end
-
         always @* begin : region_update
           integer lane;
-          reg [BEYOND_W-1:0] covered;
+          reg [NW-1:0] covered;
+          reg [NW-1:0] below;
+          reg [NW-1:0] claimed_below;
 
-          // claimed region, less the covered cells and the straddler surplus
-          covered = {BEYOND_W{1'b0}};
+          // this cycle's claims on top, less the covered and credited cells
+          covered = {NW{1'b0}};
           for (lane = 0; lane < LANES; lane = lane + 1) begin
             if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE)
-              covered = covered + report_covered_reg[lane*COVERED_W+:BEYOND_W];
+              covered = covered
+                  + {{(NW - COVERED_W) {1'b0}}, report_covered_reg[lane*COVERED_W+:COVERED_W]};
           end
-          beyond_next = beyond_reg - covered;
-          below_next = below_reg - surplus
+          beyond_next = beyond_reg - covered
+              - {{(NW - SURPLUS_W) {1'b0}}, queue_credit[queue_index*SURPLUS_W+:SURPLUS_W]}
+              + {{(NW - REGION_W) {1'b0}}, dec_region_cells[queue_index*REGION_W+:REGION_W]};
+
+          // starts, then the claims from the top, then the surplus
+          below = below_reg
               - (start_here ? {{(NW - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
                  {NW{1'b0}});
-          if (dec_region_open[queue_index]) begin
-            beyond_next = dec_region_cells[queue_index*BEYOND_W+:BEYOND_W];
-            below_next  = dec_queue_elig[queue_index*NW+:NW];
-          end else if (beyond_next == {BEYOND_W{1'b0}}) below_next = {NW{1'b0}};
+          claimed_below = dec_queue_elig[queue_index*NW+:NW];
+          if (dec_region_open[queue_index] && (beyond_reg == {NW{1'b0}} || claimed_below < below))
+            below = claimed_below;
+          below_next = (below > surplus) ? below - surplus : {NW{1'b0}};
+          if (beyond_next == {NW{1'b0}}) below_next = {NW{1'b0}};
         end
 
         always @(posedge clk) begin
@@ -427,7 +507,7 @@ module sbm_occupancy #(
             track_sum_reg   <= {TRACK_SUM_W{1'b0}};
             floor_reg       <= {SUM_W{1'b0}};
             count_reg       <= {COUNT_W{1'b0}};
-            beyond_reg      <= {BEYOND_W{1'b0}};
+            beyond_reg      <= {NW{1'b0}};
             below_reg       <= {NW{1'b0}};
             seq_reg         <= {SEQ_W{1'b0}};
           end else begin
@@ -531,33 +611,29 @@ module sbm_occupancy #(
         assign head_named[queue_index] = (batch_count_reg[0+:NW] != {NW{1'b0}}) &&
             (batch_below_reg[0+:NW] == {NW{1'b0}});
 
-        // The straddler stays the oldest eligible packet until its report is in
-        // the counts, but the link memory can show the head past it one cycle
-        // earlier. Answer empty then, since the straddler cannot start.
-        assign straddler_oldest[queue_index] = (surplus != {NW{1'b0}}) && (below_reg == surplus);
-
         assign window[queue_index*WINDOW_W+:WINDOW_W] = track_reg[WINDOW_W-1:0];
         assign window_count[queue_index*COUNT_W+:COUNT_W] = count_reg;
         assign track_count[queue_index*TRACK_COUNT_W+:TRACK_COUNT_W] = track_count_reg;
         assign track_sum[queue_index*TRACK_SUM_W+:TRACK_SUM_W] = track_sum_reg;
-        assign beyond_open[queue_index] = (beyond_reg != {BEYOND_W{1'b0}});
+        assign beyond_open[queue_index] = (beyond_reg != {NW{1'b0}});
+        assign beyond_cells[queue_index*NW+:NW] = beyond_reg;
         assign below_cells[queue_index*NW+:NW] = below_reg;
         assign commit_seq[queue_index*SEQ_W+:SEQ_W] = seq_reg;
       end
     end else begin : g_no_windows
-      assign window           = {QUEUES{{WINDOW_W{1'b0}}}};
-      assign window_count     = {QUEUES * COUNT_W{1'b0}};
-      assign track_count      = {QUEUES * TRACK_COUNT_W{1'b0}};
-      assign track_sum        = {QUEUES * TRACK_SUM_W{1'b0}};
-      assign beyond_open      = {QUEUES{1'b0}};
-      assign below_cells      = {QLEN_BITS{1'b0}};
-      assign commit_seq       = {QUEUES * SEQ_W{1'b0}};
-      assign head_named       = {QUEUES{1'b0}};
-      assign straddler_oldest = {QUEUES{1'b0}};
+      assign window       = {QUEUES{{WINDOW_W{1'b0}}}};
+      assign window_count = {QUEUES * COUNT_W{1'b0}};
+      assign track_count  = {QUEUES * TRACK_COUNT_W{1'b0}};
+      assign track_sum    = {QUEUES * TRACK_SUM_W{1'b0}};
+      assign beyond_open  = {QUEUES{1'b0}};
+      assign beyond_cells = {QLEN_BITS{1'b0}};
+      assign below_cells  = {QLEN_BITS{1'b0}};
+      assign commit_seq   = {QUEUES * SEQ_W{1'b0}};
+      assign head_named   = {QUEUES{1'b0}};
 
       // the threshold build takes no claims
       wire unused_claims = ^{dec_window_pops, dec_region_open, dec_region_cells, commit_first_reg,
-                             report_covered_reg, report_named_reg};
+                             report_covered_reg, report_named_reg, queue_credit};
     end
   endgenerate
 
@@ -575,7 +651,6 @@ module sbm_occupancy #(
   endgenerate
 
   assign occ_window_count = window_count;
-  assign occ_beyond_open  = beyond_open;
   assign occ_commit_seq   = commit_seq;
 
   reg [QUEUES-1:0] nonempty_next;

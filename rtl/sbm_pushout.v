@@ -14,6 +14,10 @@ module sbm_pushout #(
     input  wire [       `SBM_PIPES*`SBM_CLASSES*`SBM_SEQ_W-1:0] adm_claim_seq,
     output wire                                                 po_claim_afull,
 
+    input wire [                 3:0] occ_credit_valid,
+    input wire [                23:0] occ_credit_queue,
+    input wire [4*`SBM_SURPLUS_W-1:0] occ_credit_cells,
+
     output wire [`SBM_QUEUES-1:0] po_queue_busy,
 
     output wire [                  `SBM_PIPES-1:0] po_walk_valid,
@@ -62,6 +66,7 @@ module sbm_pushout #(
   localparam LANES = `SBM_PIPES;
   localparam NAMED_W = `SBM_NAMED_W;
   localparam BEYOND_W = `SBM_BEYOND_W;
+  localparam HOLD = `SBM_WALK_HOLD;
 
   // claim record: {seq, first, beyond, named} per class above the victim port
   localparam CLASS_W = `SBM_CLAIM_CLASS_W(CW);
@@ -212,6 +217,22 @@ module sbm_pushout #(
   // a lane is taken from the issue to its unlink
   wire [LANES-1:0] lane_used = command_reg | walking_reg;
 
+  // the queue of a finished walk stays held until its straddler credit is in
+  reg [LANES*HOLD-1:0] hold_reg;
+  reg [LANES*QW-1:0] hold_queue_reg;
+
+  always @(posedge clk) begin : walk_hold
+    integer lane;
+    if (!rst_n) hold_reg <= {(LANES * HOLD) {1'b0}};
+    else begin
+      for (lane = 0; lane < LANES; lane = lane + 1)
+      hold_reg[lane*HOLD+:HOLD] <= {hold_reg[lane*HOLD+:HOLD-1], lm_walk_done[lane]};
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (lm_walk_done[lane]) hold_queue_reg[lane*QW+:QW] <= walk_queue_reg[lane*QW+:QW];
+    end
+  end
+
   // rank of each free lane
   reg [WAIT_W-1:0] free_count;
   reg [LANES*WAIT_W-1:0] lane_rank;
@@ -241,6 +262,10 @@ module sbm_pushout #(
         if (lane_used[i] && (walk_queue_reg[i*QW+CLASS_ID_W+:PW] == window_entry[k*ENTRY_W+:PW]))
           blocked[k*CLASSES+:CLASSES] = blocked[k*CLASSES+:CLASSES] |
               ({{(CLASSES - 1) {1'b0}}, 1'b1} << walk_queue_reg[i*QW+:CLASS_ID_W]);
+        if ((hold_reg[i*HOLD+:HOLD] != {HOLD{1'b0}}) &&
+            (hold_queue_reg[i*QW+CLASS_ID_W+:PW] == window_entry[k*ENTRY_W+:PW]))
+          blocked[k*CLASSES+:CLASSES] = blocked[k*CLASSES+:CLASSES] |
+              ({{(CLASSES - 1) {1'b0}}, 1'b1} << hold_queue_reg[i*QW+:CLASS_ID_W]);
       end
       for (j = 0; j < k; j = j + 1) begin
         if (window_entry[j*ENTRY_W+:PW] == window_entry[k*ENTRY_W+:PW])
@@ -315,6 +340,47 @@ module sbm_pushout #(
     end
   endgenerate
 
+  // Straddler credit of each queue, taken off the beyond cells of its next
+  // walks in decision order. A walk left with nothing to do takes no command.
+  reg [QUEUES*BEYOND_W-1:0] carry_reg;
+  reg [QUEUES*BEYOND_W-1:0] carry_next;
+  reg [LANES*BEYOND_W-1:0] issue_beyond;
+  reg [LANES-1:0] issue_void;
+
+  always @* begin : carry_update
+    integer lane;
+    reg [QW-1:0] queue;
+    reg [BEYOND_W-1:0] beyond;
+    reg [BEYOND_W-1:0] carry;
+    reg [BEYOND_W-1:0] used;
+
+    carry_next = carry_reg;
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      queue = {issue_port[lane*PW+:PW], issue_class[lane*CLASS_ID_W+:CLASS_ID_W]};
+      beyond = issue_fields[lane*CLASS_W+BEYOND_LSB+:BEYOND_W];
+      carry = carry_reg[queue*BEYOND_W+:BEYOND_W];
+      used = (carry < beyond) ? carry : beyond;
+      issue_beyond[lane*BEYOND_W+:BEYOND_W] = beyond - used;
+      issue_void[lane] = issue_lane[lane] && (beyond == used) &&
+          (issue_fields[lane*CLASS_W+NAMED_LSB+:NAMED_W] == {NAMED_W{1'b0}});
+      if (issue_lane[lane]) carry_next[queue*BEYOND_W+:BEYOND_W] = carry - used;
+    end
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      if (occ_credit_valid[lane]) begin
+        queue = occ_credit_queue[lane*QW+:QW];
+        carry_next[queue*BEYOND_W+:BEYOND_W] = carry_next[queue*BEYOND_W+:BEYOND_W]
+            + occ_credit_cells[lane*SURPLUS_W+:SURPLUS_W];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) carry_reg <= {(QUEUES * BEYOND_W) {1'b0}};
+    else carry_reg <= carry_next;
+  end
+
+  wire [LANES-1:0] issue_walk = issue_lane & ~issue_void;
+
   // the leading records with every wanted class issued leave together
   reg [WINDOW*CLASSES-1:0] served_now;
   reg [WINDOW-1:0] record_done;
@@ -352,7 +418,7 @@ module sbm_pushout #(
       command_reg <= {LANES{1'b0}};
       walking_reg <= {LANES{1'b0}};
     end else begin
-      command_reg <= (command_reg | issue_lane) & ~lm_walk_ready;
+      command_reg <= (command_reg | issue_walk) & ~lm_walk_ready;
       walking_reg <= (walking_reg & ~lm_walk_done) | walk_take;
     end
   end
@@ -385,7 +451,7 @@ module sbm_pushout #(
       if (issue_lane[i]) begin
         walk_queue_reg[i*QW+:QW] <= {issue_port[i*PW+:PW], issue_class[i*CLASS_ID_W+:CLASS_ID_W]};
         named_left_reg[i*NAMED_W+:NAMED_W] <= issue_fields[i*CLASS_W+NAMED_LSB+:NAMED_W];
-        beyond_left_reg[i*BEYOND_W+:BEYOND_W] <= issue_fields[i*CLASS_W+BEYOND_LSB+:BEYOND_W];
+        beyond_left_reg[i*BEYOND_W+:BEYOND_W] <= issue_beyond[i*BEYOND_W+:BEYOND_W];
         walk_first_reg[i*CW+:CW] <= issue_fields[i*CLASS_W+FIRST_LSB+:CW];
         walk_seq_reg[i*SW+:SW] <= issue_fields[i*CLASS_W+SEQ_LSB+:SW];
       end else if (lm_evict_packet_valid[i]) begin
@@ -402,13 +468,13 @@ module sbm_pushout #(
   // issued until the first packet event
   generate
     for (g = 0; g < LANES; g = g + 1) begin : g_command
-      assign po_walk_valid[g] = command_reg[g] || issue_lane[g];
+      assign po_walk_valid[g] = command_reg[g] || issue_walk[g];
       assign po_walk_queue[g*QW+:QW] = command_reg[g] ? walk_queue_reg[g*QW+:QW] :
           {issue_port[g*PW+:PW], issue_class[g*CLASS_ID_W+:CLASS_ID_W]};
       assign po_walk_named[g*NAMED_W+:NAMED_W] = command_reg[g] ?
           named_left_reg[g*NAMED_W+:NAMED_W] : issue_fields[g*CLASS_W+NAMED_LSB+:NAMED_W];
       assign po_walk_beyond[g*BEYOND_W+:BEYOND_W] = command_reg[g] ?
-          beyond_left_reg[g*BEYOND_W+:BEYOND_W] : issue_fields[g*CLASS_W+BEYOND_LSB+:BEYOND_W];
+          beyond_left_reg[g*BEYOND_W+:BEYOND_W] : issue_beyond[g*BEYOND_W+:BEYOND_W];
       assign po_walk_first[g*CW+:CW] = command_reg[g] ? walk_first_reg[g*CW+:CW] :
           issue_fields[g*CLASS_W+FIRST_LSB+:CW];
       assign po_walk_seq[g*SW+:SW] = command_reg[g] ? walk_seq_reg[g*SW+:SW] :

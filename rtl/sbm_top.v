@@ -77,7 +77,7 @@ module sbm_top #(
   wire [                              8*COUNT_W-1:0] dec_port_len;
   wire [                 64*`SBM_WINDOW_COUNT_W-1:0] dec_window_pops;
   wire [                                       63:0] dec_region_open;
-  wire [                       64*`SBM_BEYOND_W-1:0] dec_region_cells;
+  wire [                 64*`SBM_REGION_CELLS_W-1:0] dec_region_cells;
   wire [                                        3:0] adm_claim_valid;
   wire [                                       11:0] adm_claim_port;
   wire [                       4*8*`SBM_NAMED_W-1:0] adm_claim_named;
@@ -97,7 +97,10 @@ module sbm_top #(
   wire [64*`SBM_WINDOW_PACKETS*`SBM_PKT_CELLS_W-1:0] occ_window_cells;
   wire [          64*`SBM_WINDOW_PACKETS*CELL_W-1:0] occ_window_first;
   wire [                 64*`SBM_WINDOW_COUNT_W-1:0] occ_window_count;
-  wire [                                       63:0] occ_beyond_open;
+  wire [                         `SBM_SURPLUS_W+1:0] occ_report_credit;
+  wire [                                        3:0] occ_credit_valid;
+  wire [                                       23:0] occ_credit_queue;
+  wire [                       4*`SBM_SURPLUS_W-1:0] occ_credit_cells;
   wire [                          64*`SBM_SEQ_W-1:0] occ_commit_seq;
   wire [                                COUNT_W-1:0] occ_resv_total;
   wire [                             64*COUNT_W-1:0] occ_resv_own;
@@ -198,7 +201,6 @@ module sbm_top #(
       .occ_window_cells      (occ_window_cells),
       .occ_window_first      (occ_window_first),
       .occ_window_count      (occ_window_count),
-      .occ_beyond_open       (occ_beyond_open),
       .occ_commit_seq        (occ_commit_seq),
       .occ_start_valid       (occ_start_valid),
       .occ_start_queue       (occ_start_queue),
@@ -213,6 +215,7 @@ module sbm_top #(
       .m_deq_empty           (m_deq_empty),
       .po_report_valid       (po_report_valid),
       .po_report_beyond      (po_report_beyond),
+      .occ_report_credit     (occ_report_credit),
       .po_report_surplus     (po_report_surplus),
       .tree_afull            (tree_afull),
       .po_claim_afull        (po_claim_afull),
@@ -267,6 +270,10 @@ module sbm_top #(
       .po_report_beyond (po_report_beyond),
       .po_report_covered(po_report_covered),
       .po_report_surplus(po_report_surplus),
+      .occ_report_credit(occ_report_credit),
+      .occ_credit_valid (occ_credit_valid),
+      .occ_credit_queue (occ_credit_queue),
+      .occ_credit_cells (occ_credit_cells),
       .lm_head_valid    (lm_head_valid),
       .lm_head_cells    (lm_head_cells),
       .dq_start_req     (dq_start_req),
@@ -284,7 +291,6 @@ module sbm_top #(
       .occ_window_cells (occ_window_cells),
       .occ_window_first (occ_window_first),
       .occ_window_count (occ_window_count),
-      .occ_beyond_open  (occ_beyond_open),
       .occ_commit_seq   (occ_commit_seq),
       .occ_resv_total   (occ_resv_total),
       .occ_resv_own     (occ_resv_own),
@@ -439,6 +445,9 @@ module sbm_top #(
           .adm_claim_first      (adm_claim_first),
           .adm_claim_seq        (adm_claim_seq),
           .po_claim_afull       (po_claim_afull),
+          .occ_credit_valid     (occ_credit_valid),
+          .occ_credit_queue     (occ_credit_queue),
+          .occ_credit_cells     (occ_credit_cells),
           .po_queue_busy        (po_queue_busy),
           .po_walk_valid        (po_walk_valid),
           .lm_walk_ready        (lm_walk_ready),
@@ -504,7 +513,10 @@ module sbm_top #(
                                      lm_evict_run,
                                      lm_evict_packet_valid,
                                      lm_evict_packet_cell,
-                                     lm_evict_packet_cells};
+                                     lm_evict_packet_cells,
+                                     occ_credit_valid,
+                                     occ_credit_queue,
+                                     occ_credit_cells};
     end
   endgenerate
 

@@ -4,8 +4,8 @@
 module sbm_admit_loop_timed #(
     parameter NUM_CELLS = 65536,
     parameter NW = $clog2(NUM_CELLS) + 1,
-    parameter IN_W = 7900 + 141 * NW,
-    parameter OUT_W = 1420 + 137 * NW
+    parameter IN_W = 7836 + 141 * NW,
+    parameter OUT_W = 1548 + 137 * NW
 ) (
     input  wire clk,
     input  wire [IN_W-1:0] in_bits,
@@ -39,25 +39,24 @@ module sbm_admit_loop_timed #(
       .port_len         (in_reg[228+133*NW+:8*NW]),
       .window_cells     (in_reg[228+141*NW+:7168]),
       .window_count     (in_reg[7396+141*NW+:320]),
-      .beyond_open      (in_reg[7716+141*NW+:64]),
-      .start_valid      (in_reg[7780+141*NW+:8]),
-      .start_queue      (in_reg[7788+141*NW+:48]),
-      .start_cells      (in_reg[7836+141*NW+:56]),
-      .start_window     (in_reg[7892+141*NW+:8]),
+      .start_valid      (in_reg[7716+141*NW+:8]),
+      .start_queue      (in_reg[7724+141*NW+:48]),
+      .start_cells      (in_reg[7772+141*NW+:56]),
+      .start_window     (in_reg[7828+141*NW+:8]),
       .free_out         (out_next[0+:NW]),
       .queue_len_out    (out_next[NW+:64*NW]),
       .queue_elig_out   (out_next[65*NW+:64*NW]),
       .port_len_out     (out_next[129*NW+:8*NW]),
       .window_pops      (out_next[137*NW+:320]),
       .region_open      (out_next[137*NW+320+:64]),
-      .region_cells     (out_next[137*NW+384+:448]),
-      .code             (out_next[137*NW+832+:12]),
-      .admitted         (out_next[137*NW+844+:4]),
-      .claimed          (out_next[137*NW+848+:4]),
-      .victim_port      (out_next[137*NW+852+:12]),
-      .victim_class     (out_next[137*NW+864+:12]),
-      .named            (out_next[137*NW+876+:160]),
-      .beyond           (out_next[137*NW+1036+:224]),
-      .offset           (out_next[137*NW+1260+:160])
+      .region_cells     (out_next[137*NW+384+:576]),
+      .code             (out_next[137*NW+960+:12]),
+      .admitted         (out_next[137*NW+972+:4]),
+      .claimed          (out_next[137*NW+976+:4]),
+      .victim_port      (out_next[137*NW+980+:12]),
+      .victim_class     (out_next[137*NW+992+:12]),
+      .named            (out_next[137*NW+1004+:160]),
+      .beyond           (out_next[137*NW+1164+:224]),
+      .offset           (out_next[137*NW+1388+:160])
   );
 endmodule

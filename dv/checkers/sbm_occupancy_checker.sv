@@ -251,7 +251,7 @@ bind sbm_occupancy sbm_occupancy_checker #(
     .occ_window_first(occ_window_first),
     .track_count     (track_count),
     .occ_window_count(occ_window_count),
-    .occ_beyond_open (occ_beyond_open),
+    .occ_beyond_open (beyond_open),
     .below_cells     (below_cells),
     .dec_window_pops (dec_window_pops),
     .dec_region_open (dec_region_open),

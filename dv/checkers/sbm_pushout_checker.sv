@@ -49,7 +49,14 @@ module sbm_pushout_checker #(
     input logic [`SBM_PIPES*8-1:0] packet_runs_reg,
     input logic [`SBM_PIPES*8-1:0] released_reg,
     input logic [`SBM_PIPES*8-1:0] run_count,
-    input logic [`SBM_PIPES-1:0] run_full
+    input logic [`SBM_PIPES-1:0] run_full,
+    input logic [`SBM_PIPES-1:0] issue_void,
+    input logic [`SBM_QUEUES*`SBM_BEYOND_W-1:0] carry_reg,
+    input logic [`SBM_PIPES*`SBM_WALK_HOLD-1:0] hold_reg,
+    input logic [`SBM_PIPES*`SBM_QUEUE_W-1:0] hold_queue_reg,
+    input logic [`SBM_PIPES-1:0] occ_credit_valid,
+    input logic [`SBM_PIPES*`SBM_QUEUE_W-1:0] occ_credit_queue,
+    input logic [`SBM_PIPES*`SBM_SURPLUS_W-1:0] occ_credit_cells
 );
 
   localparam LANES = `SBM_PIPES;
@@ -69,6 +76,7 @@ module sbm_pushout_checker #(
   localparam int PTR_W = `SBM_CLAIM_PTR_W;
   localparam int WINDOW = `SBM_CLAIM_WINDOW;
   localparam int WINDOW_W = `SBM_CLAIM_WINDOW_W;
+  localparam int HOLD = `SBM_WALK_HOLD;
 
   default clocking cb @(posedge clk);
   endclocking
@@ -98,12 +106,33 @@ module sbm_pushout_checker #(
   logic [LANES-1:0] lane_used;
   logic [`SBM_QUEUES-1:0] lanes_busy;
 
+  logic [`SBM_QUEUES-1:0] lanes_held;
+
   always_comb begin
     lane_used  = command_reg | walking_reg;
     lanes_busy = '0;
+    lanes_held = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       if (walking_reg[lane]) lanes_busy[walk_queue_reg[lane*QW+:QW]] = 1'b1;
+      if (hold_reg[lane*HOLD+:HOLD] != 0) lanes_held[hold_queue_reg[lane*QW+:QW]] = 1'b1;
     end
+  end
+
+  // A straddler credit reaches the engine while its queue is still walked or
+  // held, so the next walk of the queue takes it.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_credit
+    a_credit_while_held :
+    assert property (occ_credit_valid[lane] |->
+        lanes_busy[occ_credit_queue[lane*QW+:QW]] || lanes_held[occ_credit_queue[lane*QW+:QW]])
+    else $error("straddler credit of queue %0d after its hold", $sampled(occ_credit_queue[lane*QW+:QW]));
+    a_credit_cells :
+    assert property (occ_credit_valid[lane] |->
+        occ_credit_cells[lane*`SBM_SURPLUS_W+:`SBM_SURPLUS_W] inside {[1 : `SBM_MAX_CELLS - 1]});
+  end
+
+  for (genvar queue = 0; queue < `SBM_QUEUES; queue++) begin : g_carry
+    a_carry_one_leftover :
+    assert property (carry_reg[queue*BEYOND_W+:BEYOND_W] < `SBM_MAX_CELLS);
   end
 
   a_busy_is_lanes :
@@ -137,20 +166,27 @@ module sbm_pushout_checker #(
   endfunction
 
   always_comb begin
-    issue_lane = po_walk_valid & ~command_reg;
+    issue_lane = (po_walk_valid & ~command_reg) | issue_void;
     for (int record = 0; record < WINDOW; record++) issued_now[record] = '0;
     for (int lane = 0; lane < LANES; lane++) begin
       logic [ENTRY_W-1:0] entry;
       logic [CLASS_W-1:0] fields;
       logic [PW-1:0] port;
+      logic [BEYOND_W-1:0] carry;
+      logic [BEYOND_W-1:0] beyond;
       issue_slot[lane] = head_reg + PTR_W'(issue_record[lane*WINDOW_W+:WINDOW_W]);
       issue_class[lane] = po_walk_queue[lane*QW+:CLASS_ID_W];
       port = po_walk_queue[lane*QW+CLASS_ID_W+:PW];
       entry = record_at(issue_slot[lane]);
       fields = entry[PW+issue_class[lane]*CLASS_W+:CLASS_W];
+      // the beyond cells less the queue's straddler credit
+      carry = carry_reg[po_walk_queue[lane*QW+:QW]*BEYOND_W+:BEYOND_W];
+      beyond = fields[`SBM_CLAIM_BEYOND_LSB+:BEYOND_W];
+      if (carry > beyond) carry = beyond;
       issue_matches[lane] = entry[PW-1:0] == port &&
           fields[`SBM_CLAIM_NAMED_LSB+:NAMED_W] == po_walk_named[lane*NAMED_W+:NAMED_W] &&
-          fields[`SBM_CLAIM_BEYOND_LSB+:BEYOND_W] == po_walk_beyond[lane*BEYOND_W+:BEYOND_W] &&
+          beyond - carry == po_walk_beyond[lane*BEYOND_W+:BEYOND_W] &&
+          issue_void[lane] == (beyond == carry && fields[`SBM_CLAIM_NAMED_LSB+:NAMED_W] == 0) &&
           fields[`SBM_CLAIM_FIRST_LSB+:CW] == po_walk_first[lane*CW+:CW] &&
           fields[SEQ_LSB+:SW] == po_walk_seq[lane*SW+:SW];
 
@@ -189,6 +225,9 @@ module sbm_pushout_checker #(
       for (int lane = 0; lane < LANES; lane++) begin
         if (lane_used[lane] &&
             walk_queue_reg[lane*QW+:QW] == {head_entry[PW-1:0], CLASS_ID_W'(class_id)})
+          on_lane = 1'b1;
+        if (hold_reg[lane*HOLD+:HOLD] != 0 &&
+            hold_queue_reg[lane*QW+:QW] == {head_entry[PW-1:0], CLASS_ID_W'(class_id)})
           on_lane = 1'b1;
       end
       if (count_reg != 0 && head_wanted[class_id] && !slot_issued[head_reg][class_id] && !on_lane)
@@ -393,7 +432,7 @@ module sbm_pushout_checker #(
         if (slot_live[slot]) slot_age[slot] <= older(slot_age[slot]);
       end
       for (int lane = 0; lane < LANES; lane++) begin
-        if (issue_lane[lane]) begin
+        if (issue_lane[lane] && !issue_void[lane]) begin
           lane_live[lane] <= 1'b1;
           lane_age[lane]  <= older(slot_age[issue_slot[lane]]);
         end else if (lm_walk_done[lane]) begin

@@ -84,8 +84,12 @@ module tb_admit;
   wire [64*16*7-1:0] window_cells;
   wire [64*16*CW-1:0] window_first;
   wire [64*5-1:0] window_count;
-  wire [63:0] beyond_open;
+  wire [63:0] beyond_open = u_occupancy.beyond_open;
   wire [64*16-1:0] commit_seq;
+  wire [8:0] report_credit;
+  wire [3:0] carry_valid;
+  wire [23:0] carry_queue;
+  wire [27:0] carry_cells;
   wire [7:0] occ_start_valid;
   wire [47:0] occ_start_queue;
   wire [55:0] occ_start_cells;
@@ -98,7 +102,7 @@ module tb_admit;
   wire [8*NW-1:0] dec_port_len;
   wire [64*5-1:0] dec_window_pops;
   wire [63:0] dec_region_open;
-  wire [64*7-1:0] dec_region_cells;
+  wire [64*9-1:0] dec_region_cells;
   wire [3:0] dec_claim_valid;
   wire [11:0] dec_claim_port;
   wire [4*8*8-1:0] dec_claim_taken;
@@ -126,7 +130,6 @@ module tb_admit;
       .occ_window_cells      (window_cells),
       .occ_window_first      (window_first),
       .occ_window_count      (window_count),
-      .occ_beyond_open       (beyond_open),
       .occ_commit_seq        (commit_seq),
       .occ_start_valid       (occ_start_valid),
       .occ_start_queue       (occ_start_queue),
@@ -142,6 +145,7 @@ module tb_admit;
       .po_report_valid       (report_valid),
       .po_report_beyond      (report_beyond),
       .po_report_surplus     (report_surplus),
+      .occ_report_credit     (report_credit),
       .tree_afull            (tree_afull),
       .po_claim_afull        (claim_afull),
       .dec_free              (dec_free),
@@ -192,6 +196,10 @@ module tb_admit;
       .po_report_beyond (report_beyond),
       .po_report_covered(report_covered),
       .po_report_surplus(report_surplus),
+      .occ_report_credit(report_credit),
+      .occ_credit_valid (carry_valid),
+      .occ_credit_queue (carry_queue),
+      .occ_credit_cells (carry_cells),
       .lm_head_valid    (head_valid),
       .lm_head_cells    (head_cells),
       .dq_start_req     (start_req),
@@ -209,7 +217,6 @@ module tb_admit;
       .occ_window_cells (window_cells),
       .occ_window_first (window_first),
       .occ_window_count (window_count),
-      .occ_beyond_open  (beyond_open),
       .occ_commit_seq   (commit_seq),
       .occ_resv_total   (resv_total),
       .occ_resv_own     (resv_own),
@@ -245,8 +252,12 @@ module tb_admit;
   wire [64*16*7-1:0] dt_window_cells;
   wire [64*16*CW-1:0] dt_window_first;
   wire [64*5-1:0] dt_window_count;
-  wire [63:0] dt_beyond_open;
+  wire [63:0] dt_beyond_open = u_dt_occupancy.beyond_open;
   wire [64*16-1:0] dt_commit_seq;
+  wire [8:0] dt_report_credit;
+  wire [3:0] dt_carry_valid;
+  wire [23:0] dt_carry_queue;
+  wire [27:0] dt_carry_cells;
   wire [7:0] dt_occ_start_valid;
   wire [47:0] dt_occ_start_queue;
   wire [55:0] dt_occ_start_cells;
@@ -259,7 +270,7 @@ module tb_admit;
   wire [8*NW-1:0] dt_dec_port_len;
   wire [64*5-1:0] dt_dec_window_pops;
   wire [63:0] dt_dec_region_open;
-  wire [64*7-1:0] dt_dec_region_cells;
+  wire [64*9-1:0] dt_dec_region_cells;
   wire [3:0] dt_dec_claim_valid;
   wire [11:0] dt_dec_claim_port;
   wire [4*8*8-1:0] dt_dec_claim_taken;
@@ -287,7 +298,6 @@ module tb_admit;
       .occ_window_cells      (dt_window_cells),
       .occ_window_first      (dt_window_first),
       .occ_window_count      (dt_window_count),
-      .occ_beyond_open       (dt_beyond_open),
       .occ_commit_seq        (dt_commit_seq),
       .occ_start_valid       (dt_occ_start_valid),
       .occ_start_queue       (dt_occ_start_queue),
@@ -303,6 +313,7 @@ module tb_admit;
       .po_report_valid       (4'd0),
       .po_report_beyond      (4'd0),
       .po_report_surplus     (28'd0),
+      .occ_report_credit     (dt_report_credit),
       .tree_afull            (tree_afull),
       .po_claim_afull        (1'b0),
       .dec_free              (dt_dec_free),
@@ -353,6 +364,10 @@ module tb_admit;
       .po_report_beyond (4'd0),
       .po_report_covered(28'd0),
       .po_report_surplus(28'd0),
+      .occ_report_credit(dt_report_credit),
+      .occ_credit_valid (dt_carry_valid),
+      .occ_credit_queue (dt_carry_queue),
+      .occ_credit_cells (dt_carry_cells),
       .lm_head_valid    (head_valid),
       .lm_head_cells    (head_cells),
       .dq_start_req     (dt_start_req),
@@ -370,7 +385,6 @@ module tb_admit;
       .occ_window_cells (dt_window_cells),
       .occ_window_first (dt_window_first),
       .occ_window_count (dt_window_count),
-      .occ_beyond_open  (dt_beyond_open),
       .occ_commit_seq   (dt_commit_seq),
       .occ_resv_total   (dt_resv_total),
       .occ_resv_own     (dt_resv_own),
@@ -518,18 +532,20 @@ module tb_admit;
     return int'(window_count[queue*5+:5]);
   endfunction
 
+  // claimed regions of every queue
+  wire [64*NW-1:0] peek_beyond;
+  wire [64*NW-1:0] peek_below;
+  for (genvar q = 0; q < 64; q++) begin : g_peek
+    assign peek_beyond[q*NW+:NW] = u_occupancy.g_windows.g_queue[q].beyond_reg;
+    assign peek_below[q*NW+:NW] = u_occupancy.g_windows.g_queue[q].below_reg;
+  end
+
   function automatic int beyond_cells(input int queue);
-    case (queue)
-      8: return int'(u_occupancy.g_windows.g_queue[8].beyond_reg);
-      default: return -1;
-    endcase
+    return int'(peek_beyond[queue*NW+:NW]);
   endfunction
 
   function automatic int below_cells(input int queue);
-    case (queue)
-      8: return int'(u_occupancy.g_windows.g_queue[8].below_reg);
-      default: return -1;
-    endcase
+    return int'(peek_below[queue*NW+:NW]);
   endfunction
 
   // link memory heads, kept by the testbench from the commits it drives
@@ -833,7 +849,7 @@ module tb_admit;
   always @(posedge clk) begin
     if (rst_n) begin
       for (int p = 0; p < 8; p++)
-      if (start_req[p] && u_occupancy.straddler_oldest[p*8+int'(start_class[p*3+:3])])
+      if (start_req[p] && u_occupancy.straddler_report[p*8+int'(start_class[p*3+:3])])
         straddler_starts++;
     end
   end
@@ -847,7 +863,7 @@ module tb_admit;
   // The claim of test_beyond_window, with a one-cell packet committed above the region and, when
   // under is set, another one under the straddler. The link memory shows the head past the
   // straddler from the cycle its report is registered, one cycle before the report reaches the
-  // counts.
+  // counts, so a start waits in that cycle.
   task automatic straddler_case(input bit under);
     int low;
     int head;
@@ -887,27 +903,112 @@ module tb_admit;
     if (under) show_heads(8, {low, above}, {1, 1});
     else show_heads(8, {above}, {1});
 
-    // the straddler is still the oldest eligible packet unless one lies under it
+    // the straddler's report is registered: the start waits
     seen = straddler_starts;
     expect_int(beyond_cells(8), 8, "straddler report not yet in the counts");
     expect_int(below_cells(8), under ? 3 : 2, "cells below before the surplus");
     request(e + 1, 1, 0);
-    if (under) begin
-      expect_start(e + 1, 1, 1, "packet under the straddler starts");
-      expect_int(straddler_starts, seen, "straddler rule off with a packet under the straddler");
-      show_heads(8, {above}, {1});
-    end else begin
-      expect_start(e + 1, 1, 0, "start behind a reported straddler answers empty");
-      expect_int(straddler_starts, seen + 1, "straddler rule reached");
-    end
+    expect_start(e + 1, 1, NONE, "start waits while a straddler's report is registered");
+    expect_int(straddler_starts, seen + 1, "straddler hold reached");
 
-    // the region has closed, and the packet above starts
+    // the region has closed, and the oldest packet left starts
     expect_int(beyond_cells(8), 0, "region closed");
-    expect_int(qelig(8), 1, "only the packet above is eligible");
-    request(e + 2, 1, 0);
-    expect_start(e + 2, 1, 1, "packet above the region starts");
+    expect_int(qelig(8), under ? 2 : 1, "eligible cells after the surplus");
+    e = e + 2;
+    if (under) begin
+      request(e, 1, 0);
+      expect_start(e, 1, 1, "packet under the straddler starts");
+      show_heads(8, {above}, {1});
+      e = e + 1;
+    end
+    request(e, 1, 0);
+    expect_start(e, 1, 1, "packet above the region starts");
     expect_int(qelig(8), 0, "queue drained");
     expect_int(qlen(8), 0, "queue length drained");
+  endtask
+
+  // 200 one-cell packets on queue 0 and no visible free cell: a 20-cell arrival names the window
+  // and claims 4 cells beyond it, and a one-cell arrival to the same victim port, in the same
+  // cycle or a few cycles later, claims one more cell of queue 0
+  task automatic outstanding_claim_case(input int apart);
+    int first[200];
+    int t;
+    reset_all();
+    for (int k = 0; k < 200; k++) fill(0, 1, first[k]);
+    set_resv(7, 103);
+    idle(2);
+    stage(0, 1, 0, 20);
+    if (apart == 0) stage(1, 1, 0, 1);
+    t = now();
+    send(t);
+    if (apart > 0) begin
+      stage(1, 1, 0, 1);
+      send(t + apart);
+    end
+    expect_verdict(t, 0, PUSHOUT, 0, 0);
+    expect_claim(t, 0, 0, 0, 16, 4, first[199], 200);
+    expect_verdict(t + apart, 1, PUSHOUT, 0, 0);
+    expect_claim(t + apart, 1, 0, 0, 0, 1, 0, 200);
+    expect_int(beyond_cells(0), 5, $sformatf("beyond cells of both claims, %0d apart", apart));
+    expect_int(below_cells(0), 179, "cells below both claims");
+    expect_int(qelig(0), 179, "eligible cells left");
+
+    // the walks: sixteen named packets, four beyond, then the second claim's packet
+    t = now();
+    for (int k = 0; k < 16; k++) report(t + k, 0, 0, 0, 0, 0);
+    for (int k = 0; k < 5; k++) report(t + 16 + k, 1, 0, 1, 1, 0);
+    go(t + 23);
+    expect_int(beyond_cells(0), 0, "both claims covered");
+    expect_int(qelig(0), 179, "eligible cells after the walks");
+    expect_int(free_cells(), 824, "no surplus from whole one-cell packets");
+  endtask
+
+  task automatic test_outstanding_claims();
+    $display("test: claims on a queue with a beyond-window claim outstanding");
+    for (int apart = 0; apart <= 3; apart++) outstanding_claim_case(apart);
+  endtask
+
+  // A second claim meets the straddler of the first before its report: the straddler's
+  // uncovered cells cover the second claim, and only the rest is surplus.
+  task automatic test_straddler_credit();
+    int head;
+    int one_cell[18];
+    int t;
+    $display("test: straddler cells credited to a later claim");
+    reset_all();
+    fill(8, 10, head);
+    for (int k = 0; k < 18; k++) fill(8, 1, one_cell[k]);
+    set_resv(7, 125);
+    idle(2);
+    stage(0, 1, 1, 26);
+    t = now();
+    send(t);
+    stage(0, 1, 1, 1);
+    send(t + 1);
+    expect_verdict(t, 0, PUSHOUT, 1, 0);
+    expect_claim(t, 0, 1, 0, 16, 10, one_cell[17], 19);
+    expect_verdict(t + 1, 0, PUSHOUT, 1, 0);
+    expect_claim(t + 1, 0, 1, 0, 0, 1, 0, 19);
+    expect_int(beyond_cells(8), 11, "beyond cells of both claims");
+    expect_int(below_cells(8), 1, "cells below both claims");
+    expect_int(free_cells(), 996, "free cells before the reports");
+
+    // the first walk: two one-cell packets, then the straddler with two uncovered cells
+    t = now();
+    report(t, 0, 8, 1, 1, 0);
+    report(t + 1, 0, 8, 1, 1, 0);
+    report(t + 2, 1, 8, 1, 8, 2);
+    go(t + 3);
+    expect_int(beyond_cells(8), 9, "straddler report not yet in the counts");
+    expect_int(int'(report_credit), 1, "credit of the straddler");
+    go(t + 4);
+    expect_int(int'(carry_valid), 4'b0010, "credit to the push-out engine on the straddler's lane");
+    expect_int(int'(carry_cells[7+:7]), 1, "credited cells to the engine");
+    expect_int(int'(carry_queue[6+:6]), 8, "credited queue to the engine");
+    expect_int(beyond_cells(8), 0, "second claim covered by the straddler");
+    expect_int(qelig(8), 0, "surplus off the eligible cells");
+    expect_int(qlen(8), 0, "surplus off the length");
+    expect_int(free_cells(), 997, "only the uncredited cell is surplus");
   endtask
 
   task automatic test_straddler_start();
@@ -994,13 +1095,6 @@ module tb_admit;
   import "DPI-C" function int tb_result(input int index);
   import "DPI-C" function string tb_decide_error();
 
-  wire [64*7-1:0] peek_beyond;
-  wire [64*NW-1:0] peek_below;
-  for (genvar q = 0; q < 64; q++) begin : g_peek
-    assign peek_beyond[q*7+:7] = u_occupancy.g_windows.g_queue[q].beyond_reg;
-    assign peek_below[q*NW+:NW] = u_occupancy.g_windows.g_queue[q].below_reg;
-  end
-
   typedef struct {
     int first;
     int cells;
@@ -1009,6 +1103,8 @@ module tb_admit;
     int uncovered;  // cells left eligible by a beyond part
     int reported;  // cycle of its eviction report, -1 before
     int tracked;  // in the reference tracked list
+    int credit;  // uncovered cells not yet credited to a later claim
+    int claim;  // decision order of the claim that took it
   } packet_t;
 
   typedef struct {
@@ -1050,6 +1146,8 @@ module tb_admit;
   int named_reports = 0;
   int named_head_waits = 0;
   int straddler_empty = 0;
+  int credited_cells = 0;
+  int claims_taken = 0;
   int tracked_starts = 0;
   int tracked_below = 0;
   int tracked_falloffs = 0;
@@ -1098,14 +1196,13 @@ module tb_admit;
     return 1'b0;
   endfunction
 
-  // A straddler reported in cycle x - 1 is still the oldest eligible packet of decision cycle x
-  // when nothing eligible lies under it, though the link memory may show the head past it.
-  function automatic bit straddler_oldest(input int queue, input int x);
-    for (int k = 0; k < packets[queue].size(); k++) begin
-      if (packets[queue][k].state == 0) return 1'b0;
-      if (packets[queue][k].state == 3 && packets[queue][k].uncovered > 0)
-        return packets[queue][k].reported == x - 1;
-    end
+  // A start waits in the cycle a straddler's report of its queue is registered, because the link
+  // memory may show the head past the straddler a cycle before the counts drop it.
+  function automatic bit straddler_reported(input int queue, input int x);
+    foreach (packets[queue][k])
+    if (packets[queue][k].state == 3 && packets[queue][k].uncovered > 0 &&
+        packets[queue][k].reported == x - 1)
+      return 1'b1;
     return 1'b0;
   endfunction
 
@@ -1155,7 +1252,7 @@ module tb_admit;
       state[base+0] = qlen(q);
       state[base+1] = qelig(q);
       state[base+2] = count;
-      state[base+3] = int'(peek_beyond[q*7+:7]);
+      state[base+3] = int'(peek_beyond[q*NW+:NW]);
       for (int e = 0; e < 16; e++) begin
         automatic int entry = count - 1 - e;
         state[base+4+2*e] = (e < count) ? int'(window_first[(q*16+entry)*CW+:CW]) : 0;
@@ -1190,9 +1287,9 @@ module tb_admit;
       automatic int head = int'(head_cells[q*7+:7]);
       automatic bit shown = head_valid[q] && !head_named(q);
       automatic bit below = state[base+3] == 0 || head <= state[base+36];
-      automatic bit straddler = straddler_oldest(q, x);
+      automatic bit straddler = straddler_reported(q, x);
       automatic bit may = state[base+1] > 0 && shown && below && !straddler;
-      automatic bit none = state[base+1] == 0 || straddler || (shown && !below);
+      automatic bit none = state[base+1] == 0 || (shown && !below && !straddler);
       if (start_req[p]) begin
         expect_int(int'(start_grant[p]), int'(may), $sformatf("start grant port %0d", p));
         expect_int(int'(start_empty[p]), int'(none), $sformatf("start empty port %0d", p));
@@ -1284,16 +1381,36 @@ module tb_admit;
             pops[q] += result[claim+1];
           end
           if (result[claim+2] > 0) begin
-            // the beyond part: whole packets from the newest eligible one down
             automatic int rest = result[claim+2];
             // the tracked list empties, its packets lie in or under the new region
             foreach (packets[q][k]) packets[q][k].tracked = 0;
+            // the uncovered cells of straddlers whose reports are not yet in the state come
+            // first, straddler by straddler in the decision order of their claims
+            while (rest > 0) begin
+              automatic int pick = -1;
+              foreach (packets[q][k])
+              if (packets[q][k].state == 3 && packets[q][k].credit > 0 &&
+                  (packets[q][k].reported < 0 || packets[q][k].reported >= x - 1) &&
+                  (pick < 0 || packets[q][k].claim < packets[q][pick].claim))
+                pick = k;
+              if (pick < 0) break;
+              begin
+                automatic int used = packets[q][pick].credit < rest ? packets[q][pick].credit : rest;
+                packets[q][pick].credit -= used;
+                rest -= used;
+                credited_cells += used;
+              end
+            end
+            // then whole packets from the newest eligible one down
+            claims_taken++;
             for (int k = packets[q].size() - 1; k >= 0 && rest > 0; k--) begin
               if (packets[q][k].state == 0 && packets[q][k].committed <= x - 2) begin
                 automatic int covered = packets[q][k].cells < rest ? packets[q][k].cells : rest;
                 rest -= covered;
                 packets[q][k].state = 3;
                 packets[q][k].uncovered = packets[q][k].cells - covered;
+                packets[q][k].credit = packets[q][k].cells - covered;
+                packets[q][k].claim = claims_taken;
                 reports.push_back('{due, q, 1, covered, packets[q][k].cells - covered,
                                     packets[q][k].first});
                 due++;
@@ -1325,10 +1442,12 @@ module tb_admit;
       expect_int(int'(dec_queue_elig[q*NW+:NW]), state[base+1], {what, " eligible"});
       expect_int(count_after_start[q] - int'(dec_window_pops[q*5+:5]), state[base+2], {what,
                                                                                        " window"});
-      if (dec_region_open[q]) begin
-        expect_int(int'(dec_region_cells[q*7+:7]), state[base+3], {what, " new region"});
+      expect_int(int'(dec_region_cells[q*9+:9]), state[base+3] - beyond_before[q], {what,
+                                                                                   " beyond cells"});
+      expect_int(int'(dec_region_open[q]), int'(state[base+3] != beyond_before[q]), {what,
+                                                                                   " region claim"});
+      if (dec_region_open[q] && beyond_before[q] == 0)
         expect_int(int'(dec_queue_elig[q*NW+:NW]), state[base+36], {what, " cells below"});
-      end else expect_int(beyond_before[q], state[base+3], {what, " region"});
     end
 
     // the commits of cycle x - 1 go on top, and a full list drops its bottom entries
@@ -1412,7 +1531,7 @@ module tb_admit;
         append_queue[i*6+:6] = 6'(packet.queue);
         append_length[i*14+:14] = 14'(packet.length);
         append_cell0[i*CW+:CW] = CW'(first);
-        packets[packet.queue].push_back('{first, cells, x, 0, cells, -1, 0});
+        packets[packet.queue].push_back('{first, cells, x, 0, cells, -1, 0, 0, 0});
       end
     end
 
@@ -1508,7 +1627,8 @@ module tb_admit;
         starts_granted, starts_empty, reports_sent, named_reports, named_head_waits);
     $display("random: %0d starts of tracked packets (%0d below the window), %0d fall-offs, %0d %s",
              tracked_starts, tracked_below, tracked_falloffs, straddler_empty,
-             "empty answers behind a reported straddler");
+             "starts held by a straddler's report");
+    $display("random: %0d straddler cells credited to later claims", credited_cells);
     check(decided > 1000 && pushouts > 100 && beyond_decisions > 0,
           "random traffic reaches push-outs and beyond claims");
     check(named_reports > 100 && named_head_waits > 0,
@@ -1524,6 +1644,8 @@ module tb_admit;
     test_start_and_claim();
     test_beyond_window();
     test_straddler_start();
+    test_outstanding_claims();
+    test_straddler_credit();
     test_commit_timing();
     test_threshold();
     test_random(3000);

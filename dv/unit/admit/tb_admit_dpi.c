@@ -76,7 +76,27 @@ int tb_decide(const int *state_flat, int chain, int port, int cls, int length) {
   arrival.cls = cls;
   arrival.length = length;
   memset(&result, 0, sizeof result);
-  code = sbm_model_decide(&current, &arrival, &result);
+
+  /* outstanding claims do not limit an offer: decide without them, then add
+     this claim's beyond cells and keep the smaller count of cells below */
+  {
+    static struct sbm_decide_state open;
+    int q;
+    open = current;
+    for (q = 0; q < SBM_MODEL_QUEUES; q++) {
+      open.queue[q].beyond = 0;
+      open.queue[q].cells_below = 0;
+    }
+    code = sbm_model_decide(&open, &arrival, &result);
+    for (q = 0; q < SBM_MODEL_QUEUES && code >= 0; q++) {
+      struct sbm_decide_queue *next = &result.next.queue[q];
+      const struct sbm_decide_queue *now = &current.queue[q];
+      int taken = next->beyond;
+      if (taken == 0 || (now->beyond > 0 && now->cells_below < next->cells_below))
+        next->cells_below = now->cells_below;
+      next->beyond = now->beyond + taken;
+    }
+  }
   result_flat[0] = code;
   result_flat[1] = result.victim_port;
   result_flat[2] = result.victim_class;

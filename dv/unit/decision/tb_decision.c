@@ -89,12 +89,14 @@ enum query {
   QUERY_ALPHA_DECISIONS,
   QUERY_SAME_CYCLE_COMMITS,
   QUERY_FALLOFF_REGION,
-  QUERY_LIMITED_OFFERS,
+  QUERY_OUTSTANDING_OFFERS,
   QUERY_EDGE_STARTS,
   QUERY_NAMED_HEAD_ANSWERS,
   QUERY_NAMED_HEAD_WAITS,
   QUERY_TRACK_COUNT,
   QUERY_TRACK_BIN,
+  QUERY_CREDITS,
+  QUERY_CREDITED_CLAIMS,
   QUERIES
 };
 
@@ -222,6 +224,8 @@ static int head_hold_until[QUEUES];
 static int head_driven[QUEUES];
 static int head_index[QUEUES];
 static int last_report_cycle[QUEUES];
+/* straddler cells credited to the next claims of each queue, in decision order */
+static int carry[QUEUES];
 static int *cell_owner;
 
 static int length_history[RING][QUEUES];
@@ -288,6 +292,7 @@ static int seen_decision_claim[PIPES][2];
 static int seen_decision_taken[PIPES][CLASSES];
 static int decision_pops[QUEUES];
 static int decision_region[QUEUES];
+static int decision_beyond[QUEUES];
 static int seen_stat[PIPES][3];
 static int seen_start[PORTS][6];
 static int seen_free;
@@ -489,6 +494,7 @@ static void clear_all(void) {
     head_hold_until[queue] = -100;
     head_index[queue] = -1;
     last_report_cycle[queue] = -100;
+    carry[queue] = 0;
   }
   for (int cell = 0; cell < num_cells; cell++) cell_owner[cell] = -1;
   memset(length_history, 0, sizeof length_history);
@@ -732,6 +738,18 @@ static void plan_reports(void) {
         if (busy[candidate->queue]) continue;
         busy[candidate->queue] = 1;
         if (candidate->ready_cycle > cycle_now) continue;
+        /* the credit of the queue's last straddler enters the state a cycle after its report */
+        if (last_report_cycle[candidate->queue] > cycle_now - 2) continue;
+        {
+          int used = carry[candidate->queue] < candidate->beyond ? carry[candidate->queue] : candidate->beyond;
+          carry[candidate->queue] -= used;
+          candidate->remaining = candidate->beyond - used;
+          if (used > 0) counts[QUERY_CREDITED_CLAIMS]++;
+        }
+        if (candidate->named == 0 && candidate->remaining == 0) {
+          candidate->done = 1;
+          continue;
+        }
         lanes[lane].claim = position;
         break;
       }
@@ -1032,12 +1050,13 @@ static void check_decisions(int cycle) {
     struct sbm_decide_queue *q = &state.queue[queue];
     int *seen = seen_decision_queue[queue];
     if (seen[0] == q->len && seen[1] == q->elig && seen[2] == decision_pops[queue] &&
-        seen[3] == decision_region[queue] && (!decision_region[queue] || seen[4] == q->beyond))
+        seen[3] == decision_region[queue] && seen[4] == decision_beyond[queue])
       checks_passed++;
     else
       fail("queue %d after the decisions: expected len %d elig %d pops %d region %d x %d, seen len %d elig %d "
            "pops %d region %d x %d",
-           queue, q->len, q->elig, decision_pops[queue], decision_region[queue], q->beyond, seen[0], seen[1], seen[2],
+           queue, q->len, q->elig, decision_pops[queue], decision_region[queue], decision_beyond[queue], seen[0],
+           seen[1], seen[2],
            seen[3], seen[4]);
   }
 }
@@ -1301,6 +1320,7 @@ static void decide(int cycle) {
 
   memset(decision_pops, 0, sizeof decision_pops);
   memset(decision_region, 0, sizeof decision_region);
+  memset(decision_beyond, 0, sizeof decision_beyond);
 
   for (int pipe = 0; pipe < PIPES; pipe++) {
     struct expected *expected = &expected_verdict[ring(cycle)][pipe];
@@ -1334,13 +1354,35 @@ static void decide(int cycle) {
       }
     }
 
-    code = sbm_model_decide(&state, &arrival, &result);
+    /* outstanding claims do not limit an offer: the model decides on a state
+       without them, and their cells and the cells below are merged back */
+    {
+      static struct sbm_decide_state open;
+      open = state;
+      for (int q = 0; q < QUEUES; q++) {
+        open.queue[q].beyond = 0;
+        open.queue[q].cells_below = 0;
+      }
+      code = sbm_model_decide(&open, &arrival, &result);
+      for (int q = 0; q < QUEUES && code >= 0; q++) {
+        struct sbm_decide_queue *next = &result.next.queue[q];
+        const struct sbm_decide_queue *now = &state.queue[q];
+        int taken = next->beyond;
+        decision_beyond[q] += taken;
+        if (taken == 0) {
+          next->cells_below = now->cells_below;
+        } else if (now->beyond > 0 && now->cells_below < next->cells_below) {
+          next->cells_below = now->cells_below;
+        }
+        next->beyond = now->beyond + taken;
+      }
+    }
     if (code == VERDICT_PUSHOUT || code == VERDICT_DROP_POLICY) {
       int victim = best_port(arrival.port, cells_of(arrival.length));
       int top = victim == arrival.port ? arrival.cls : CLASSES;
       for (int c = 0; c < top; c++)
         if (state.queue[victim * CLASSES + c].beyond > 0) {
-          counts[QUERY_LIMITED_OFFERS]++;
+          counts[QUERY_OUTSTANDING_OFFERS]++;
           break;
         }
     }
@@ -1521,11 +1563,17 @@ static void end_of_cycle(int cycle) {
     }
     q = &state.queue[report->queue];
     if (report->beyond) {
-      q->beyond -= report->covered;
-      q->len -= report->surplus;
-      q->elig -= report->surplus;
-      q->cells_below -= report->surplus;
-      state.free_cells += report->surplus;
+      /* the straddler's cells go first to the later claims of the queue */
+      int later = q->beyond - report->covered;
+      int credit = report->surplus < later ? report->surplus : later;
+      int surplus = report->surplus - credit;
+      if (credit > 0) counts[QUERY_CREDITS]++;
+      carry[report->queue] += credit;
+      q->beyond -= report->covered + credit;
+      q->len -= surplus;
+      q->elig -= surplus;
+      q->cells_below = q->cells_below > surplus ? q->cells_below - surplus : 0;
+      state.free_cells += surplus;
       if (q->beyond < 0) fail("testbench state: X(%d) below zero", report->queue);
       if (q->beyond == 0) q->cells_below = 0;
     }

@@ -67,12 +67,14 @@ module tb_decision #(
   localparam int QUERY_ALPHA_DECISIONS = 30;
   localparam int QUERY_SAME_CYCLE_COMMITS = 31;
   localparam int QUERY_FALLOFF_REGION = 32;
-  localparam int QUERY_LIMITED_OFFERS = 33;
+  localparam int QUERY_OUTSTANDING_OFFERS = 33;
   localparam int QUERY_EDGE_STARTS = 34;
   localparam int QUERY_NAMED_HEAD_ANSWERS = 35;
   localparam int QUERY_NAMED_HEAD_WAITS = 36;
   localparam int QUERY_TRACK_COUNT = 37;
   localparam int QUERY_TRACK_BIN = 38;
+  localparam int QUERY_CREDITS = 39;
+  localparam int QUERY_CREDITED_CLAIMS = 40;
 
   // bins of QUERY_TRACK_BIN
   localparam int BIN_FULL_CLAIM = 0;
@@ -287,7 +289,7 @@ module tb_decision #(
   wire [8*NW-1:0] dec_port_len;
   wire [64*5-1:0] dec_window_pops;
   wire [63:0] dec_region_open;
-  wire [64*7-1:0] dec_region_cells;
+  wire [64*9-1:0] dec_region_cells;
   wire [3:0] dec_claim_valid;
   wire [11:0] dec_claim_port;
   wire [4*8*8-1:0] dec_claim_taken;
@@ -319,8 +321,12 @@ module tb_decision #(
   wire [64*16*7-1:0] window_cells;
   wire [64*16*CW-1:0] window_first;
   wire [64*5-1:0] window_count;
-  wire [63:0] beyond_open;
+  wire [63:0] beyond_open = u_occupancy.beyond_open;
   wire [64*16-1:0] commit_seq;
+  wire [8:0] report_credit;
+  wire [3:0] credit_valid;
+  wire [23:0] credit_queue;
+  wire [27:0] credit_cells;
   wire [NW-1:0] resv_total;
   wire [64*NW-1:0] resv_own;
   wire [63:0] queue_nonempty;
@@ -348,7 +354,6 @@ module tb_decision #(
       .occ_window_cells      (window_cells),
       .occ_window_first      (window_first),
       .occ_window_count      (window_count),
-      .occ_beyond_open       (beyond_open),
       .occ_commit_seq        (commit_seq),
       .occ_start_valid       (start_valid),
       .occ_start_queue       (start_queue),
@@ -364,6 +369,7 @@ module tb_decision #(
       .po_report_valid       (report_valid),
       .po_report_beyond      (report_beyond),
       .po_report_surplus     (report_surplus),
+      .occ_report_credit     (report_credit),
       .tree_afull            (tree_afull),
       .po_claim_afull        (claim_afull),
       .dec_free              (dec_free),
@@ -414,6 +420,10 @@ module tb_decision #(
       .po_report_beyond (report_beyond),
       .po_report_covered(report_covered),
       .po_report_surplus(report_surplus),
+      .occ_report_credit(report_credit),
+      .occ_credit_valid (credit_valid),
+      .occ_credit_queue (credit_queue),
+      .occ_credit_cells (credit_cells),
       .lm_head_valid    (head_valid),
       .lm_head_cells    (head_cells),
       .dq_start_req     (start_req),
@@ -431,7 +441,6 @@ module tb_decision #(
       .occ_window_cells (window_cells),
       .occ_window_first (window_first),
       .occ_window_count (window_count),
-      .occ_beyond_open  (beyond_open),
       .occ_commit_seq   (commit_seq),
       .occ_resv_total   (resv_total),
       .occ_resv_own     (resv_own),
@@ -522,7 +531,7 @@ module tb_decision #(
     for (int q = 0; q < 64; q++)
       tb_decision_seen_decision_queue(q, int'(dec_queue_len[q*NW+:NW]),
                                       int'(dec_queue_elig[q*NW+:NW]), int'(dec_window_pops[q*5+:5]),
-                                      int'(dec_region_open[q]), int'(dec_region_cells[q*7+:7]));
+                                      int'(dec_region_open[q]), int'(dec_region_cells[q*9+:9]));
     tb_decision_seen_resv_total(int'(resv_total));
     for (int q = 0; q < 64; q++) begin
       int count;
@@ -937,6 +946,8 @@ module tb_decision #(
     check(query(QUERY_WINDOW_BIN, 3) > 0, "reached: claim on a window of 16 entries");
     check(query(QUERY_REGION_STARTS) > 0, "reached: start answers with a claimed region open");
     check(query(QUERY_REGION_GRANTS) > 0, "reached: starts below a claimed region");
+    check(query(QUERY_OUTSTANDING_OFFERS) > 0, "reached: offers with a beyond-window claim outstanding");
+    check(query(QUERY_CREDITS) > 0, "reached: straddler cells credited to later claims");
   endtask
 
   task automatic print_figures();
@@ -953,8 +964,10 @@ module tb_decision #(
     $display("same-cycle commits to one queue %0d, falls off the window above a region %0d", query(
              QUERY_SAME_CYCLE_COMMITS), query(QUERY_FALLOFF_REGION));
     $display(
-        "offers limited by an outstanding beyond-window claim %0d, claims in consecutive cycles %0d",
-        query(QUERY_LIMITED_OFFERS), query(QUERY_CLAIM_RUNS));
+        "offers with an outstanding beyond-window claim %0d, claims in consecutive cycles %0d",
+        query(QUERY_OUTSTANDING_OFFERS), query(QUERY_CLAIM_RUNS));
+    $display("straddlers credited to later claims %0d, claims taking credit %0d", query(QUERY_CREDITS),
+             query(QUERY_CREDITED_CLAIMS));
     $display(
         "start answers in the cycle after a region's report %0d, named head answered %0d, waited %0d",
         query(QUERY_EDGE_STARTS), query(QUERY_NAMED_HEAD_ANSWERS), query(QUERY_NAMED_HEAD_WAITS));
