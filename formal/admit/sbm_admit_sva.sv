@@ -47,7 +47,7 @@ module sbm_admit_sva #(
     input logic [23:0] dq_start_class,
 
     input logic [    63:0] dec_region_open,
-    input logic [64*7-1:0] dec_region_cells,
+    input logic [64*9-1:0] dec_region_cells,
     input logic [  NW-1:0] dec_free,
 
     input logic [   64*NW-1:0] occ_queue_len,
@@ -73,7 +73,7 @@ module sbm_admit_sva #(
   logic [64*NW-1:0] outside;
   logic [64*7-1:0] bottom_cells;
   logic [63:0] head_in_window;
-  logic [64*7-1:0] beyond_left;
+  logic [64*NW-1:0] beyond_left;
   logic [64*NW-1:0] below_left;
   logic [63:0] region_young;
   logic [63:0] surplus_last;
@@ -207,19 +207,19 @@ module sbm_admit_sva #(
       logic [5:0] queue;
       logic [6:0] covered;
       logic [6:0] surplus;
-      logic [6:0] left;
+      logic [NW-1:0] left;
       queue   = po_report_queue[lane*6+:6];
       covered = po_report_covered[lane*7+:7];
       surplus = po_report_surplus[lane*7+:7];
-      left    = beyond_left[queue*7+:7];
+      left    = beyond_left[queue*NW+:NW];
       if (po_report_valid[lane]) begin
         if (reported[queue]) report_legal = 1'b0;
         reported[queue] = 1'b1;
+        // a straddler's uncovered cells are eligible or credited to later claims
         if (po_report_beyond[lane]) begin
-          if (region_young[queue] || covered == '0 || covered > left) report_legal = 1'b0;
-          if (covered < left && surplus != '0) report_legal = 1'b0;
+          if (region_young[queue] || covered == '0 || NW'(covered) > left) report_legal = 1'b0;
           if (surplus > 7'd71 || 8'(covered) + 8'(surplus) > 8'd72 ||
-              NW'(surplus) > below_left[queue*NW+:NW])
+              NW'(surplus) > below_left[queue*NW+:NW] + left - NW'(covered))
             report_legal = 1'b0;
         end else if (named_left[queue*5+:5] == '0 || covered != '0 || surplus != '0)
           report_legal = 1'b0;

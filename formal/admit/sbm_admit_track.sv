@@ -42,7 +42,7 @@ module sbm_admit_track #(
     input logic [27:0] po_report_surplus,
 
     input logic [   63:0] dec_region_open,
-    input logic [64*7-1:0] dec_region_cells,
+    input logic [64*9-1:0] dec_region_cells,
     input logic [   NW-1:0] dec_free,
 
     input logic [   64*NW-1:0] occ_queue_len,
@@ -69,7 +69,7 @@ module sbm_admit_track #(
     output logic [64*NW-1:0] outside,
     output logic [ 64*7-1:0] bottom_cells,
     output logic [     63:0] head_in_window,
-    output logic [ 64*7-1:0] beyond_left,
+    output logic [64*NW-1:0] beyond_left,
     output logic [64*NW-1:0] below_left,
     output logic [     63:0] region_young,
     output logic [     63:0] surplus_last,
@@ -310,25 +310,34 @@ module sbm_admit_track #(
             end
           end
 
-          // claimed region as the specification defines it, in the exact state
-          logic [6:0] beyond_reg;
+          // claimed region as the specification defines it, in the exact state: the
+          // straddler's uncovered cells go first to the later claims, this cycle's included
+          logic [NW-1:0] beyond_reg;
           logic [NW-1:0] below_reg;
           logic [6:0] covered_reg;
           logic [6:0] surplus_reg;
           logic [1:0] young_reg;
-          logic [6:0] beyond_next;
+          logic [NW-1:0] beyond_next;
           logic [NW-1:0] below_next;
-          wire [6:0] region_cells = dec_region_cells[QUEUE*7+:7];
+          logic [NW-1:0] later;
+          logic [NW-1:0] credit;
+          logic [NW-1:0] leftover;
+          logic [NW-1:0] below;
+          wire [8:0] region_cells = dec_region_cells[QUEUE*9+:9];
           wire  [  NW-1:0] outside_before = elig - window_total
               - ((start_here && !start_window) ? start_cells : '0);
 
           always_comb begin
-            beyond_next = beyond_reg - covered_reg;
-            below_next  = below_reg - surplus_reg - start_cells;
-            if (dec_region_open[QUEUE]) begin
-              beyond_next = region_cells;
-              below_next  = outside_before - NW'(region_cells);
-            end else if (beyond_next == '0) below_next = '0;
+            later = beyond_reg - NW'(covered_reg) + NW'(region_cells);
+            credit = (NW'(surplus_reg) < later) ? NW'(surplus_reg) : later;
+            leftover = NW'(surplus_reg) - credit;
+            beyond_next = later - credit;
+            below = below_reg - start_cells;
+            if (dec_region_open[QUEUE] &&
+                (beyond_reg == '0 || outside_before - NW'(region_cells) < below))
+              below = outside_before - NW'(region_cells);
+            below_next = (below > leftover) ? below - leftover : '0;
+            if (beyond_next == '0) below_next = '0;
           end
 
           always_ff @(posedge clk) begin
@@ -347,8 +356,9 @@ module sbm_admit_track #(
             end
           end
 
-          assign beyond_left[QUEUE*7+:7] = beyond_reg - covered_reg;
-          assign below_left[QUEUE*NW+:NW] = below_reg - surplus_reg - start_cells;
+          assign beyond_left[QUEUE*NW+:NW] = (beyond_next > NW'(region_cells)) ?
+              beyond_next - NW'(region_cells) : '0;
+          assign below_left[QUEUE*NW+:NW] = below_next;
           assign region_young[QUEUE] = dec_region_open[QUEUE] || young_reg != '0;
           assign surplus_last[QUEUE] = surplus_reg != '0;
 
@@ -441,7 +451,7 @@ module sbm_admit_track #(
           assign outside[QUEUE*NW+:NW] = '0;
           assign bottom_cells[QUEUE*CELLS_W+:CELLS_W] = '0;
           assign waiting[QUEUE*NW+:NW] = '0;
-          assign beyond_left[QUEUE*7+:7] = '0;
+          assign beyond_left[QUEUE*NW+:NW] = '0;
           assign below_left[QUEUE*NW+:NW] = '0;
           assign region_young[QUEUE] = 1'b0;
           assign surplus_last[QUEUE] = 1'b0;

@@ -53,7 +53,11 @@ module tb_admit_sva;
   logic [64*16*7-1:0] occ_window_cells;
   logic [64*16*CW-1:0] occ_window_first;
   logic [64*5-1:0] occ_window_count;
-  logic [63:0] occ_beyond_open;
+  wire [63:0] occ_beyond_open = u_occupancy.beyond_open;
+  wire [8:0] occ_report_credit;
+  wire [3:0] occ_credit_valid;
+  wire [23:0] occ_credit_queue;
+  wire [27:0] occ_credit_cells;
   logic [64*16-1:0] occ_commit_seq;
   logic [7:0] occ_start_valid;
   logic [47:0] occ_start_queue;
@@ -70,7 +74,7 @@ module tb_admit_sva;
   logic [8*NW-1:0] dec_port_len;
   logic [64*5-1:0] dec_window_pops;
   logic [63:0] dec_region_open;
-  logic [64*7-1:0] dec_region_cells;
+  logic [64*9-1:0] dec_region_cells;
   logic [3:0] dec_claim_valid;
   logic [11:0] dec_claim_port;
   logic [4*8*8-1:0] dec_claim_taken;
@@ -111,7 +115,6 @@ module tb_admit_sva;
       .occ_window_cells      (occ_window_cells),
       .occ_window_first      (occ_window_first),
       .occ_window_count      (occ_window_count),
-      .occ_beyond_open       (occ_beyond_open),
       .occ_commit_seq        (occ_commit_seq),
       .occ_start_valid       (occ_start_valid),
       .occ_start_queue       (occ_start_queue),
@@ -127,6 +130,7 @@ module tb_admit_sva;
       .po_report_valid       (po_report_valid),
       .po_report_beyond      (po_report_beyond),
       .po_report_surplus     (po_report_surplus),
+      .occ_report_credit     (occ_report_credit),
       .tree_afull            (tree_afull),
       .po_claim_afull        (po_claim_afull),
       .dec_free              (dec_free),
@@ -177,6 +181,10 @@ module tb_admit_sva;
       .po_report_beyond (po_report_beyond),
       .po_report_covered(po_report_covered),
       .po_report_surplus(po_report_surplus),
+      .occ_report_credit(occ_report_credit),
+      .occ_credit_valid (occ_credit_valid),
+      .occ_credit_queue (occ_credit_queue),
+      .occ_credit_cells (occ_credit_cells),
       .lm_head_valid    (lm_head_valid),
       .lm_head_cells    (lm_head_cells),
       .dq_start_req     (dq_start_req),
@@ -194,7 +202,6 @@ module tb_admit_sva;
       .occ_window_cells (occ_window_cells),
       .occ_window_first (occ_window_first),
       .occ_window_count (occ_window_count),
-      .occ_beyond_open  (occ_beyond_open),
       .occ_commit_seq   (occ_commit_seq),
       .occ_resv_total   (occ_resv_total),
       .occ_resv_own     (occ_resv_own),
@@ -457,7 +464,7 @@ module tb_admit_sva;
       int left;
       int below;
       queue = $urandom_range(QUEUES_USED - 1);
-      left  = u_sva.beyond_left[queue*7+:7];
+      left  = field(u_sva.beyond_left, queue);
       below = field(u_sva.below_left, queue);
       if (reported[queue] || $urandom_range(1) == 0) continue;
       if (u_sva.named_left[queue*5+:5] != '0 && (left == 0 || $urandom_range(1))) begin
@@ -471,11 +478,13 @@ module tb_admit_sva;
         po_report_beyond[lane] = 1'b1;
         po_report_queue[lane*6+:6] = 6'(queue);
         po_report_covered[lane*7+:7] = 7'(covered);
-        if (covered == left) begin
+        // the last cover leaves its uncovered cells eligible, an earlier one may leave them
+        // to the later claims
+        if (covered == left || $urandom_range(3) == 0) begin
           int most;
           most = 72 - covered;
           if (most > 71) most = 71;
-          if (most > below) most = below;
+          if (most > below + left - covered) most = below + left - covered;
           po_report_surplus[lane*7+:7] = 7'($urandom_range(most));
         end
         reported[queue] = 1'b1;
