@@ -20,16 +20,16 @@ Module                    Job
 ========================= ==============================================================
 ``sbm_top``               Wiring and build selection (``PUSHOUT``).
 ``sbm_admit``             Descriptor and precompute registers, the free budget ``F``,
-                          dequeue credits and straddler surplus, verdicts, admissions,
-                          claim records and statistics.
+                          dequeue credits and straddler surplus less its credit,
+                          verdicts, admissions, claim records and statistics.
 ``sbm_admit_loop``        The decisions of one cycle: applies the starts, then decides
                           the four arrivals in pipe order.
 ``sbm_admit_step``        One exact decision: offers, victim port and class, named
                           packets and beyond-window cells, surplus.
 ``sbm_occupancy``         The state ``S(X)``: queue and port lengths, eligible counts,
-                          windows, claimed regions, commit counts, named packets not
-                          yet reported, held-back reservation total, start grants,
-                          ``m_queue_nonempty``.
+                          windows, claimed regions, straddler credits, commit counts,
+                          named packets not yet reported, held-back reservation total,
+                          start grants, ``m_queue_nonempty``.
 ``sbm_free_cells``        Free sources, 16 banks of chunk masks and chunk lists, ready
                           buffer, initialization sweep.
 ``sbm_free_cells_bank``   One bank: mask entries, its chunk list, one operation a cycle.
@@ -47,8 +47,9 @@ Module                    Job
                           read arbiter.
 ``sbm_link_walk``         The eviction walk of one class of one claim, one per lane.
 ``sbm_link_arbiter``      Rotating-priority arbiter.
-``sbm_pushout``           Claim record FIFO, dispatch of walks to four lanes, eviction
-                          events and reports, frees of evicted runs.
+``sbm_pushout``           Claim record FIFO, straddler credit of each queue, dispatch
+                          of walks to four lanes, eviction events and reports, frees
+                          of evicted runs.
 ``sbm_dequeue``           Eight ``sbm_dequeue_port`` instances.
 ``sbm_dequeue_port``      One egress port: request, start, beats, frees after
                           ``READ_LATENCY``.
@@ -175,7 +176,6 @@ Signal                   Dir     Width             Meaning
 ``occ_window_cells``     >admit  64x16x7           Window entry sizes, entry 0 newest.
 ``occ_window_first``     >admit  64x16xCW          Window entry first cells.
 ``occ_window_count``     >admit  64x5              Window entries, 0 to 16.
-``occ_beyond_open``      >admit  64                ``X(q) > 0``.
 ``occ_commit_seq``       >admit  64x16             ``commit_seq(q)``.
 ``occ_start_valid``      >admit  8                 Start granted in ``X``.
 ``occ_start_queue``      >admit  8x6
@@ -187,7 +187,9 @@ Signal                   Dir     Width             Meaning
 ``occ_resv_own``         >admit  64xNW             Each queue's unused reservation.
 ``po_report_valid``      >admit  4                 Eviction report.
 ``po_report_beyond``     >admit  4                 Evicted for beyond-window cells.
-``po_report_surplus``    >admit  4x7               Straddler surplus.
+``po_report_surplus``    >admit  4x7               Straddler's uncovered cells.
+``occ_report_credit``    >admit  9                 The part of them credited to later
+                                                   claims, combinational.
 ``po_claim_afull``       >admit  1                 Claim records near full.
 ``tree_afull``           >admit  1                 Tree request queues near full.
 ``dec_free``             admit>  NW                ``F`` after the starts and decisions
@@ -196,8 +198,9 @@ Signal                   Dir     Width             Meaning
 ``dec_queue_elig``       admit>  64xNW             ``elig`` after ``X``.
 ``dec_port_len``         admit>  8xNW              ``plen`` after ``X``.
 ``dec_window_pops``      admit>  64x5              Entries popped from each window.
-``dec_region_open``      admit>  64                A claim of ``X`` opened a region.
-``dec_region_cells``     admit>  64x7              Its beyond cells.
+``dec_region_open``      admit>  64                A claim of ``X`` took beyond cells.
+``dec_region_cells``     admit>  64x9              Beyond cells taken in ``X``, summed
+                                                   over the cycle's claims.
 ``dec_claim_valid``      admit>  4                 Push-out decisions of ``X``.
 ``dec_claim_port``       admit>  4x3
 ``dec_claim_taken``      admit>  4x8x8             Cells taken per class.
@@ -223,9 +226,13 @@ decision-path testbenches observe them.
 
 Admission holds ``F``. Non-empty ``m_deq`` beat handshakes are counted per
 cycle and pass through a delay line so that each adds one cell to the budget
-of decision cycle ``h + READ_LATENCY + 2``. The surplus of a beyond report
-in cycle ``e`` counts from decision cycle ``e + 2``. The surplus of named packets is never
-reported, because the loop adds it to ``F`` in the decision that names them.
+of decision cycle ``h + READ_LATENCY + 2``. The uncovered cells of a beyond
+report in cycle ``e``, less the credit that occupancy computes for them in
+``e + 1`` (``occ_report_credit``), count from decision cycle ``e + 2``. The
+credit depends on the claims of decision cycle ``e + 1``, so it reaches the
+free budget from the loop's outputs through occupancy. The surplus of named
+packets is never reported, because the loop adds it to ``F`` in the decision
+that names them.
 The reservation and alpha registers are registered once inside admission, so
 a write is used from decision cycle ``w + 2``.
 
@@ -240,7 +247,9 @@ is known, picks the victim port from pairwise port leads and the changes
 made earlier in the cycle (ties to the lower index), picks the classes of
 the victim port, and stops each class at the first window entry that covers
 its offer or the rest of the deficit. The running total at that entry less
-the deficit is the surplus of the class that finishes the claim. In the
+the deficit is the surplus of the class that finishes the claim. An offer
+does not depend on the claims outstanding on the queue. The beyond cells of
+a queue are summed over the four steps. In the
 threshold build the step compares full-width counts against the Dynamic
 Threshold and the windows, regions and claims are constant zero.
 
@@ -263,6 +272,12 @@ Signal                   Dir     Width             Meaning
 ``po_report_beyond``     >occ    4
 ``po_report_covered``    >occ    4x7               Beyond cells the packet covers.
 ``po_report_surplus``    >occ    4x7
+``occ_report_credit``    occ>    9                 Uncovered cells credited to later
+                                                   claims in the cycle, combinational.
+``occ_credit_valid``     occ>    4                 Credit of a lane's straddler,
+                                                   registered.
+``occ_credit_queue``     occ>    4x6
+``occ_credit_cells``     occ>    4x7
 ``lm_head_valid``        >occ    64                Head registers hold a packet that
                                                    may be shown.
 ``lm_head_cells``        >occ    64x7              Cells of the head packet.
@@ -291,9 +306,20 @@ beyond-window claim clears the list below the popped entries, and a start of
 the tracked bottom packet removes it. Each entry also holds the running cell
 total of the list, so a pop or a fall-off adjusts the registered tracked
 cell sum with one subtract, and the head is tracked exactly when ``elig(q)``
-equals that sum. A beyond report lowers ``X(q)`` by its covered cells, and
-its surplus lowers ``len``, ``elig``, ``plen`` and the cells below the
-region.
+equals that sum.
+
+``X(q)`` is held at full count width, because any number of claims on a
+queue may be outstanding. The loop's beyond cells of the cycle add to it. A
+claim on a queue whose ``X(q)`` was 0 sets the cells below to ``elig`` after
+the decisions of the cycle, and a claim on a queue with ``X(q) > 0`` takes
+the smaller of the two, after the cycle's start. A beyond report lowers
+``X(q)`` by its covered cells. Its uncovered cells ``s`` then go first to the
+later claims on the queue, whose outstanding cells are ``X(q)`` less that
+cover plus the cycle's new beyond cells, since the straddler is the last
+packet of its walk and the walks of a queue run one at a time. The credit
+``min(s, later)`` also lowers ``X(q)``, and only the rest lowers ``len``,
+``elig``, ``plen`` and the cells below. Each lane's credit is registered to
+the push-out engine, and their sum goes to admission for ``F``.
 
 The tracked list with its running totals costs about 48,000 registers and
 doubles the area of the occupancy tracker (114,423 um2 against 57,122 um2,
@@ -310,6 +336,8 @@ decided on the registered state. It is answered empty when ``elig(q)`` is
 zero, or when a region is open and the shown head packet has more cells than
 lie below it. Otherwise it is granted when ``lm_head_valid[q]`` is set and
 the head is not a named packet, and in every other case the request waits.
+A request also waits in the cycle in which a straddler's report on its queue
+is registered (see Start bound).
 
 Occupancy tells a named head from counts alone. Each queue has four batches,
 one per decision cycle with named packets, and each batch holds the number of
@@ -598,12 +626,13 @@ Start bound
 A request handshaked in cycle ``s`` raises ``dq_start_req`` from ``s + 2``.
 Occupancy answers empty at once when the queue has no eligible packet, and
 otherwise grants when ``lm_head_valid`` is high and the head is not named.
-It also answers empty in the cycle in which a straddler's report is
-registered, when nothing eligible lies under the straddler. The link memory
-shows the head past the straddler from the cycle after its unlink, which can
-be one cycle before the report reaches the counts, and in that cycle the
-straddler is still the oldest eligible packet. The head is hidden for the
-reasons below.
+It waits in the cycle in which a straddler's report is registered. The link
+memory shows the head past the straddler from the cycle after its unlink,
+which can be one cycle before the report reaches the counts, and in that
+cycle the straddler may still be the oldest eligible packet. The cells below
+do not tell whether it is, since a later claim may have lowered them, so the
+request is answered a cycle later from counts that no longer hold the
+straddler. The head is hidden for the reasons below.
 
 * Head advance ``A``. A previous start of the same queue leaves it pending.
   Without a read the head is back two cycles after that start. With a read,
@@ -660,6 +689,7 @@ Signal                       Dir     Width         Meaning
 ``po_queue_busy``            po>     64            The queue is under a walk of some
                                                    lane, from the command handshake
                                                    to its unlink.
+``occ_credit_*``             >po     see occupancy Straddler credits, registered.
 ``po_walk_*``, ``lm_walk_*``                       See the link memory.
 ``lm_evict_*``                                     See the link memory.
 ``m_evict_valid``            po>     4             Eviction event, per lane.
@@ -670,7 +700,8 @@ Signal                       Dir     Width         Meaning
                                                    the event.
 ``po_report_queue``          po>     4x6
 ``po_report_beyond``         po>     4             Evicted for beyond cells.
-``po_report_covered``        po>     4x7           ``min(cells, beyond cells left)``.
+``po_report_covered``        po>     4x7           ``min(cells, beyond cells left)``
+                                                   of the walk's target.
 ``po_report_surplus``        po>     4x7           ``cells - covered`` on a beyond
                                                    packet, 0 on a named one.
 ``po_free_valid``            po>     1             Free run of an evicted packet.
@@ -714,6 +745,22 @@ together. Their unlinks are applied in the same cycle where their queues
 and record banks differ, so walks that end together free their lanes
 together.
 
+The engine keeps each queue's straddler credit (``carry``, 7 bits, at most 71
+cells). A credit is added in the cycle it arrives, and a class issued on the
+queue takes ``min(carry, beyond)`` off its beyond cells, so the credit goes
+to the queue's claims in decision order, which is the order they issue. A
+class left with no named packet and no beyond cells counts as issued but
+takes no command and no lane time. Carry stays below 72 because a class that
+takes less than all of it has no beyond cells left to walk, so no straddler
+adds to it until it is used up.
+
+The credit of a straddler reported in cycle ``e`` is registered by occupancy
+in ``e + 1`` and added to the carry in ``e + 2``. The unlink of the walk can
+come as early as ``e``, so the dispatcher holds the walk's queue for two
+cycles after ``lm_walk_done`` (``SBM_WALK_HOLD``). The lane itself is free
+at once. The push-out checker holds every credit to arrive while its queue
+is walked or held.
+
 Each lane keeps its own named and beyond counts, registers its event and
 report one cycle after its ``lm_evict_packet_valid`` and drives them on its
 own ``m_evict`` lane, so up to four events come in one cycle. The runs of a
@@ -738,11 +785,12 @@ window. Such a record takes a lane only while more lanes are free than the
 classes still waiting in the records ahead of it, and from the first time it
 does, the free lanes never fall below the classes still waiting in the record
 and the records ahead of it. If no walk of the record or of records ahead of
-it is on a lane, no class of the head record is blocked and a lane is free,
-so the dispatcher issues a class of the head record in that cycle. Every
-cycle up to the record's last unlink therefore issues such a walk or has one
-on a lane, and the wait is at most the sum, over these walks, of an issue
-cycle and the walk's time on its lane. The walks of later records do not
+it is on a lane or in the hold of its queue, no class of the head record is
+blocked and a lane is free, so the dispatcher issues a class of the head
+record in that cycle. Every cycle up to the record's last unlink therefore
+issues such a walk, has one on a lane or holds its queue, and the wait is at
+most the sum, over these walks, of an issue cycle, the walk's time on its
+lane and the two cycles of the hold. The walks of later records do not
 enter the sum. Claims that all fall on one queue do run their walks one
 after another.
 
@@ -774,13 +822,14 @@ Splice, once           ``L - 3 = 1,872``               A walk waits until the pa
                                                        so with the splice bound
                                                        ``L = 1,875`` the wait ends by
                                                        ``v + L - 3`` for every walk.
-Each walk              ``2 + (A + 2) + Rd + U = 586``  Issue and the command. One start
-                                                       granted before the queue turned
-                                                       busy, whose head advance takes
-                                                       ``A = 264``. The record of the
-                                                       newest named packet. The
-                                                       successor read or the unlink
-                                                       (``U``, below).
+Each walk              ``4 + (A + 2) + Rd + U = 588``  Issue and the command, and the
+                                                       two cycles of the queue hold.
+                                                       One start granted before the
+                                                       queue turned busy, whose head
+                                                       advance takes ``A = 264``. The
+                                                       record of the newest named
+                                                       packet. The successor read or
+                                                       the unlink (``U``, below).
 Each packet            ``Rd + 2 = 60``                 The record of the packet below,
                                                        its end and the next start.
 Each run               ``16 + 2 = 18``                 The cycle that presents it. The
@@ -793,27 +842,31 @@ Each run, full buffer  ``4 x M = 40``                  A lane whose 128-run buff
                                                        runs. The free port serves it
                                                        within four frees and takes one
                                                        each ``M`` cycles (below).
-Search                 ``64 x Rd x (NUM_CELLS - 1)``   A class with beyond cells and no
+Search                 ``N_w x Rd x (NUM_CELLS - 1)``  A class with beyond cells and no
                                                        named packet starts from the tail
                                                        and reads the record of every
                                                        packet committed after its claim,
-                                                       at most ``NUM_CELLS - 1``. Step 6
-                                                       allows one such claim per queue
-                                                       until it is reported, so at
-                                                       most 64 searches are ahead.
+                                                       at most ``NUM_CELLS - 1``. Any
+                                                       number of beyond claims on a
+                                                       queue may be outstanding, so
+                                                       every counted walk may be such
+                                                       a search.
 ====================== =============================== ==================================
 
 The sum is::
 
-  EVICT_WINDOW = (L - 3) + 586 N_w + 60 N_p + (18 + 40) N_r + 64 x 58 x (NUM_CELLS - 1)
-               = 1,872 + 152,360 + 155,520 + 298,584 + 3,712 x (NUM_CELLS - 1)
-               = 608,336 + 3,712 x (NUM_CELLS - 1)
+  EVICT_WINDOW = (L - 3) + 588 N_w + 60 N_p + (18 + 40) N_r + N_w x 58 x (NUM_CELLS - 1)
+               = 1,872 + 152,880 + 155,520 + 298,584 + 15,080 x (NUM_CELLS - 1)
+               = 608,856 + 15,080 x (NUM_CELLS - 1)
 
-which is 4,405,712 cycles at 1,024 cells, 31,013,328 at 8,192 and
-243,874,256 at 65,536 (``SBM_EVICT_WINDOW``). The search is most of it at
-every size. It would go if the tracker kept, for each queue, the first cell
-of the newest packet that leaves the bottom of its list, and the claim
-carried it, so that a walk with beyond cells only started there.
+which is 16,035,696 cycles at 1,024 cells, 124,129,136 at 8,192 and
+988,876,656 at 65,536 (``SBM_EVICT_WINDOW``). The search is most of it at
+every size. Several searches on one queue run one after another, each from
+the tail. The term would go if the tracker kept, for each queue, the first
+cell of the newest packet that leaves the bottom of its list, and the claim
+carried it, so that a walk with beyond cells only started there. The bound
+also covers a claim whose beyond cells are all credited: it walks only its
+named packets, or issues no walk.
 
 Two of the terms come from turn rules in the link memory and the free-cell
 manager.

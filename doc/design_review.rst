@@ -5,9 +5,10 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only
 faults they could show. A second reading of the plan added cases R-1 to R-6,
 the review of the decision-path revision added DR-11 to DR-15, the review of
-the committed-prefix revision added DR-16 to DR-20, and the review of the
+the committed-prefix revision added DR-16 to DR-20, the review of the
 rule that makes that revision concrete (doc/decision_loop.rst) added CP-1 to
-CP-8. Each row
+CP-8, and the review of offers that outstanding beyond-window claims no longer
+limit added OC-1 to OC-5. Each row
 gives the failing case, its severity, the fix (or the reason there is
 none) and the test or run that covers it. Tests are top-level runs named as in
 ``dv/tests/list.tsv`` unless a unit testbench is named.
@@ -385,3 +386,80 @@ the model, except where the row says otherwise.
      - doc/decision_loop.rst states the change and the reset of every held
        structure. doc/interface.rst changes when the loop is built.
      - Documents
+
+Review of outstanding beyond-window claims
+------------------------------------------
+
+Offers are no longer limited to the window while a beyond-window claim on the
+queue is outstanding, so several such claims on one queue can be outstanding
+at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - OC-1
+     - Claim C1 on a queue ends inside packet S, whose two uncovered cells
+       stay eligible until its report. Claim C2 on the same queue, decided
+       before that report, counts those cells among the eligible cells it
+       takes. C1's walk evicts S, so C2's walk can never cover them: either a
+       claim keeps beyond cells that no packet holds and never ends, or the
+       cells are counted both as surplus and as C2's cover.
+     - high
+     - A straddler's uncovered cells go first to the later claims on its
+       queue, ``min(s, Xl)`` with ``Xl`` counting the claims of the cycle
+       after the report, in decision order, and only the rest is surplus.
+       Each claim's walk covers its beyond cells less the credit it
+       received, which is complete before its first event. Occupancy
+       computes the credit, admission takes it off ``F``, and the push-out
+       engine takes it off the next walks of the queue, holding the queue
+       two cycles after an unlink so that the credit is in first.
+     - unit ``tb_admit`` (``test_straddler_credit``, random), unit
+       ``tb_decision`` (random), ``formal-sim`` admission harness,
+       push-out checker (``a_credit_while_held``, ``a_carry_one_leftover``)
+   * - OC-2
+     - Two claims on one queue served out of decision order, or a credit
+       handed to a later claim before an earlier one, evict other packets
+       and reach another state.
+     - medium
+     - Claims of one queue are served one at a time in decision order, so
+       every event of a claim on the queue comes before every event of a
+       later claim on it, and the credit follows the same order. The
+       specification states both.
+     - push-out checker (``a_claim_order``), ``claims_order_mixed``, unit
+       ``tb_decision``
+   * - OC-3
+     - A straddler's event comes before the other events of its own claim.
+       A credit taken as ``X(q)`` less the straddler's cover would then
+       count the claim's own outstanding cells and credit too much.
+     - medium
+     - ``Xl`` is defined over the later claims only, so the state is the
+       same whatever the order of a claim's events. The hardware computes it
+       as ``X(q)`` less the cover, which is equal because the straddler is
+       the last event of its walk.
+     - The specification. No run reaches another order, because the
+       push-out engine reports the straddler last.
+   * - OC-4
+     - ``EVICT_WINDOW`` counted at most 64 beyond-only searches ahead of a
+       claim, one per queue. With several claims per queue every one of the
+       260 walks counted can search from the tail.
+     - medium
+     - The bound counts a search for every walk, and the two cycles of the
+       queue hold: ``608,856 + 15,080 x (NUM_CELLS - 1)``, 16,035,696 cycles
+       at 1,024 cells.
+     - push-out checker (``a_evict_window_issue``, ``a_evict_window_walk``),
+       the model's deadline check at the ports
+   * - OC-5
+     - In the cycle a straddler's report is registered the link memory may
+       show the head past it. With several claims the cells below no longer
+       show whether the straddler is the oldest eligible packet, so an empty
+       answer could be wrong.
+     - low
+     - The start waits that cycle and is answered from the counts of the
+       next, which no longer hold the straddler.
+     - unit ``tb_admit`` (``test_straddler_start``)
