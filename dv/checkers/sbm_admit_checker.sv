@@ -31,7 +31,9 @@ module sbm_admit_checker #(
     input logic [  4*8*5-1:0] loop_offset,
     input logic [64*16*CW-1:0] occ_window_first,
     input logic [    64*5-1:0] occ_window_count,
-    input logic [   64*16-1:0] occ_commit_seq
+    input logic [   64*16-1:0] occ_commit_seq,
+    input logic [`SBM_SURPLUS_W+1:0] report_reg,
+    input logic [`SBM_SURPLUS_W+1:0] occ_report_credit
 );
 
   localparam int PIPES = `SBM_PIPES;
@@ -50,6 +52,11 @@ module sbm_admit_checker #(
   else $error("free count %0d above NUM_CELLS", $sampled(free_reg));
   assert property (@(posedge clk) disable iff (!rst_n) loop_free <= NW'(NUM_CELLS))
   else $error("free count after the decisions %0d wrapped or above NUM_CELLS", $sampled(loop_free));
+
+  // the straddler credit comes out of the uncovered cells reported
+  assert property (@(posedge clk) disable iff (!rst_n) occ_report_credit <= report_reg)
+  else $error("straddler credit %0d above the %0d uncovered cells reported", $sampled(
+              occ_report_credit), $sampled(report_reg));
 
   for (genvar pipe = 0; pipe < PIPES; pipe++) begin : g_pipe
     wire [CODE_W-1:0] stat_code = adm_stat_code[pipe*CODE_W+:CODE_W];
@@ -183,5 +190,7 @@ bind sbm_admit sbm_admit_checker #(
     .loop_offset           (loop_offset),
     .occ_window_first      (occ_window_first),
     .occ_window_count      (occ_window_count),
-    .occ_commit_seq        (occ_commit_seq)
+    .occ_commit_seq        (occ_commit_seq),
+    .report_reg            (report_reg),
+    .occ_report_credit     (occ_report_credit)
 );

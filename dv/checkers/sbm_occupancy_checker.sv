@@ -37,7 +37,10 @@ module sbm_occupancy_checker #(
     input logic [    4*7-1:0] commit_cells_reg,
     input logic [   4*CW-1:0] commit_first_reg,
     input logic [    NW-1:0] occ_resv_total,
-    input logic [     63:0] m_queue_nonempty
+    input logic [     63:0] m_queue_nonempty,
+    input logic [      3:0] report_valid_reg,
+    input logic [    4*7-1:0] report_surplus_reg,
+    input logic [    4*7-1:0] lane_credit
 );
 
   localparam logic [NW-1:0] ALL_CELLS = NW'(NUM_CELLS);
@@ -82,6 +85,14 @@ module sbm_occupancy_checker #(
       assert property (@(posedge clk) disable iff (!rst_n) !occ_beyond_open[queue] && count == '0)
       else $error("queue %0d has a window or region in the threshold build", queue);
     end
+  end
+
+  // a straddler credit comes out of its own uncovered cells
+  for (genvar lane = 0; lane < 4; lane++) begin : g_credit
+    assert property (@(posedge clk) disable iff (!rst_n)
+                     lane_credit[lane*7+:7] <= (report_valid_reg[lane] ? report_surplus_reg[lane*7+:7] : 7'd0))
+    else $error("lane %0d credits %0d cells of %0d uncovered", lane, $sampled(lane_credit[lane*7+:7]),
+                $sampled(report_surplus_reg[lane*7+:7]));
   end
 
   // port sums
@@ -260,5 +271,8 @@ bind sbm_occupancy sbm_occupancy_checker #(
     .commit_cells_reg(commit_cells_reg),
     .commit_first_reg(commit_first_reg),
     .occ_resv_total  (occ_resv_total),
-    .m_queue_nonempty(m_queue_nonempty)
+    .m_queue_nonempty(m_queue_nonempty),
+    .report_valid_reg(report_valid_reg),
+    .report_surplus_reg(report_surplus_reg),
+    .lane_credit     (lane_credit)
 );
