@@ -79,6 +79,8 @@ struct packet {
   int covered;
   int delivered;
   int exact_mark;
+  int claim_serial;
+  int credit_left;
   int prev;
   int next;
   int chain;
@@ -103,6 +105,7 @@ struct claimed {
   int index;
   int id;
   int verdict;
+  int serial;
 };
 
 struct held_eviction {
@@ -146,6 +149,10 @@ struct model {
   struct sbm_decide_state state;
   int track[QUEUES][TRACK];
   int track_count[QUEUES];
+  /* unreported straddlers of each queue in the decision order of their claims */
+  int *straddlers[QUEUES];
+  int straddler_count[QUEUES];
+  int straddler_capacity[QUEUES];
   int head[QUEUES];
   int tail[QUEUES];
   int pressed_cycle[QUEUES];
@@ -272,11 +279,10 @@ static int threshold(int free_cells, int exponent) {
   return exponent >= 0 ? free_cells << exponent : free_cells >> -exponent;
 }
 
-static int class_offer(const struct sbm_decide_queue *queue, int resv, int limited) {
+static int class_offer(const struct sbm_decide_queue *queue, int resv) {
   int offer;
   if (resv == 0) offer = queue->elig;
   else offer = max_int(0, min_int(queue->elig, queue->len - resv - OVERSHOOT));
-  if (limited && queue->beyond > 0) offer = min_int(offer, window_cells(queue));
   return max_int(0, offer);
 }
 
@@ -387,13 +393,13 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
   allowed = victim != arrival->port ? 0xff : (1 << arrival->cls) - 1;
   for (c = 0; c < CLASSES; c++) {
     const struct sbm_decide_queue *queue = &state->queue[victim * CLASSES + c];
-    offer[c] = (allowed >> c & 1) ? class_offer(queue, state->resv[c], 1) : 0;
-    ideal_offer[c] = (allowed >> c & 1) ? class_offer(queue, state->resv[c], 0) : 0;
+    offer[c] = (allowed >> c & 1) ? class_offer(queue, state->resv[c]) : 0;
+    ideal_offer[c] = offer[c];
     offered += offer[c];
     ideal_offered += ideal_offer[c];
   }
 
-  /* exact LQD without window limits, for the inversion count */
+  /* exact LQD on the unadjusted state, for the victim deviation count */
   if (ideal_offered >= result->deficit) {
     result->ideal_code = ADMIT_PUSHOUT;
     result->ideal_victim_port = victim;
@@ -416,7 +422,7 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
   for (c = 0; c < CLASSES && rest > 0; c++) {
     struct sbm_decide_queue *queue = &state->queue[victim * CLASSES + c];
     struct sbm_decide_claim *claim = &result->claim[c];
-    int outside = queue->elig - window_cells(queue);
+    int region_open = queue->beyond > 0;
     if (!(allowed >> c & 1)) continue;
     while (rest > 0 && claim->taken < offer[c] && queue->window_count > 0) {
       const struct sbm_decide_packet *top = &queue->window[--queue->window_count];
@@ -431,7 +437,6 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
       claim->beyond = beyond;
       claim->taken += beyond;
       rest -= beyond;
-      if (queue->beyond == 0) queue->cells_below = outside - beyond;
       queue->beyond += beyond;
       result->beyond_decision = 1;
     }
@@ -439,6 +444,8 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
     claim->seq = queue->commit_seq;
     queue->len -= claim->taken;
     queue->elig -= claim->taken;
+    if (claim->beyond > 0)
+      queue->cells_below = region_open ? min_int(queue->cells_below, queue->elig) : queue->elig;
     taken_total += claim->taken;
     if (result->victim_class == NONE) result->victim_class = c;
   }
@@ -569,6 +576,7 @@ static void claimed_add(int index) {
   entry->index = index;
   entry->id = model->packets[index].id;
   entry->verdict = model->packets[index].claim_verdict;
+  entry->serial = model->packets[index].claim_serial;
 }
 
 /*
@@ -690,18 +698,14 @@ static int track_remove_bottom(int queue, int index) {
 /* starts */
 
 /*
-  The head is the oldest packet that still holds eligible cells: named
-  packets and packets wholly inside the claimed region are passed over, a
-  straddler is not.
+  The head is the oldest packet that is not named. Packets that a claim
+  evicts beyond a window stay eligible until their reports, and the start
+  rule's count of cells below keeps them from starting.
 */
 static int queue_head(int queue) {
   int index;
-  for (index = model->head[queue]; index != NONE; index = model->packets[index].next) {
-    const struct packet *packet = &model->packets[index];
-    if (packet->state == NAMED) continue;
-    if ((packet->state == BEYOND || packet->state == EVICTED) && packet->covered == packet->cells) continue;
-    return index;
-  }
+  for (index = model->head[queue]; index != NONE; index = model->packets[index].next)
+    if (model->packets[index].state != NAMED) return index;
   return NONE;
 }
 
@@ -715,6 +719,8 @@ static void start_apply(int cycle, int port, const struct port_state *state) {
   if (head != NONE && counts->elig > 0) {
     const struct packet *packet = &model->packets[head];
     if (counts->beyond == 0 || packet->cells <= counts->cells_below) expected = head;
+    if (expected != NONE && packet->state != QUEUED)
+      fail(cycle, "model: the start rule lets packet %d of queue %d start, which a claim evicts", packet->id, queue);
   }
   check(cycle >= state->request_cycle + DECISION_DELAY, cycle,
         "port %d first beat in cycle %d, start before request cycle %d + 2", port, cycle + START_BEAT,
@@ -757,7 +763,6 @@ static void eviction_tally(const struct packet *packet) {
 /* the beyond part of a claim, newest eligible packets outside the window first */
 static void beyond_mark(int cycle, int queue, int cells) {
   int remaining = cells;
-  int below = 0;
   int index;
   for (index = model->tail[queue]; index != NONE && remaining > 0; index = model->packets[index].prev) {
     struct packet *packet = &model->packets[index];
@@ -768,23 +773,42 @@ static void beyond_mark(int cycle, int queue, int cells) {
     }
     packet->state = BEYOND;
     packet->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
+    packet->claim_serial = model->decision_serial;
     packet->covered = min_int(packet->cells, remaining);
     claimed_add(index);
-    remaining -= packet->covered;
-    if (remaining == 0) below = packet->cells - packet->covered;
-    model->pending_surplus += packet->cells - packet->covered;
-    model->pending_queue[queue] += packet->cells - packet->covered;
     eviction_tally(packet);
+    remaining -= packet->covered;
+    if (remaining == 0 && packet->covered < packet->cells) {
+      int *count = &model->straddler_count[queue];
+      packet->credit_left = packet->cells - packet->covered;
+      model->pending_surplus += packet->credit_left;
+      model->pending_queue[queue] += packet->credit_left;
+      model->straddlers[queue] = (int *)grow(model->straddlers[queue], &model->straddler_capacity[queue],
+                                             *count + 1, sizeof(int));
+      model->straddlers[queue][(*count)++] = index;
+    }
   }
-  if (remaining > 0) {
-    fail(cycle, "model: queue %d has %d beyond cells that no packet holds", queue, remaining);
-    return;
+  if (remaining > 0) fail(cycle, "model: queue %d has %d beyond cells that no packet holds", queue, remaining);
+}
+
+/*
+  The uncovered cells of the queue's unreported straddlers go first to later
+  claims, each straddler's in the decision order of the claims. A claim's
+  walk then covers its beyond cells less this credit.
+*/
+static int beyond_credit(int queue, int cells) {
+  int credit = 0;
+  int k;
+  for (k = 0; k < model->straddler_count[queue] && credit < cells; k++) {
+    struct packet *straddler = &model->packets[model->straddlers[queue][k]];
+    int give = min_int(straddler->credit_left, cells - credit);
+    straddler->credit_left -= give;
+    credit += give;
   }
-  for (; index != NONE; index = model->packets[index].prev)
-    if (model->packets[index].state == QUEUED) below += model->packets[index].cells;
-  if (below != model->state.queue[queue].cells_below)
-    fail(cycle, "model: queue %d cells below the region %d, packets hold %d", queue,
-         model->state.queue[queue].cells_below, below);
+  model->pending_surplus -= credit;
+  model->pending_queue[queue] -= credit;
+  model->pending_spent = max_int(0, model->pending_spent - credit);
+  return credit;
 }
 
 /* arrivals of one decision cycle */
@@ -874,7 +898,7 @@ static int exact_decide(int cycle, const struct sbm_decide_arrival *arrival, int
     struct sbm_decide_queue queue = model->state.queue[q];
     queue.len -= model->pending_queue[q];
     queue.elig -= model->pending_queue[q];
-    offer[c] = (allowed >> c & 1) ? class_offer(&queue, model->state.resv[c], 0) : 0;
+    offer[c] = (allowed >> c & 1) ? class_offer(&queue, model->state.resv[c]) : 0;
     offered += offer[c];
   }
   if (offered < n - visible) return DROP_POLICY;
@@ -983,6 +1007,7 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
         named->in_track = 0;
         named->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
         named->covered = named->cells;
+        named->claim_serial = model->decision_serial;
         if (named->refilled) model->counts[SBM_COUNT_REFILLED_CLAIMS]++;
         eviction_tally(named);
         claimed_add(popped);
@@ -995,7 +1020,7 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
           below->in_track = 0;
           below->in_window = 0;
         }
-        beyond_mark(cycle, queue, taken->beyond);
+        beyond_mark(cycle, queue, taken->beyond - beyond_credit(queue, taken->beyond));
       }
     }
   }
@@ -1083,22 +1108,37 @@ static void commit_apply(int cycle, int index) {
   model->counts[SBM_COUNT_COMMITS]++;
 }
 
+/*
+  A straddler's uncovered cells that later claims took as credit lower X(q);
+  the rest is surplus.
+*/
 static void report_apply(int cycle, int index) {
   struct packet *packet = &model->packets[index];
   struct sbm_decide_queue *queue = &model->state.queue[packet->queue];
-  int surplus = packet->cells - packet->covered;
-  if (queue->beyond < packet->covered || (surplus > 0 && surplus > queue->cells_below)) {
-    fail(cycle, "model: queue %d covers %d cells of %d outstanding", packet->queue, packet->covered, queue->beyond);
+  int uncovered = packet->cells - packet->covered;
+  int surplus = uncovered > 0 ? packet->credit_left : 0;
+  int credited = uncovered - surplus;
+  if (queue->beyond < packet->covered + credited) {
+    fail(cycle, "model: queue %d covers %d and credits %d cells of %d outstanding", packet->queue, packet->covered,
+         credited, queue->beyond);
     return;
   }
-  queue->beyond -= packet->covered;
+  queue->beyond -= packet->covered + credited;
+  if (uncovered > 0) {
+    int *straddlers = model->straddlers[packet->queue];
+    int *count = &model->straddler_count[packet->queue];
+    int k;
+    for (k = 0; k < *count && straddlers[k] != index; k++) continue;
+    if (k == *count) fail(cycle, "model: straddler %d of queue %d is not listed", packet->id, packet->queue);
+    else memmove(&straddlers[k], &straddlers[k + 1], sizeof(int) * (size_t)(--*count - k));
+  }
   if (surplus > 0) {
     model->pending_surplus -= surplus;
     model->pending_queue[packet->queue] -= surplus;
     if (model->pending_spent > model->pending_surplus) model->pending_spent = model->pending_surplus;
     queue->len -= surplus;
     queue->elig -= surplus;
-    queue->cells_below -= surplus;
+    queue->cells_below = max_int(0, queue->cells_below - surplus);
     model->state.free_cells += surplus;
   }
   if (queue->beyond == 0) queue->cells_below = 0;
@@ -1174,6 +1214,7 @@ static void cycle_process(int cycle) {
 static void eviction_match(const struct held_eviction *eviction) {
   int cycle = eviction->cycle;
   int index;
+  int k;
   struct packet *packet = NULL;
   if (!model->pushout) {
     fail(cycle, "eviction on lane %d in the DT build", eviction->lane);
@@ -1198,6 +1239,18 @@ static void eviction_match(const struct held_eviction *eviction) {
         eviction->lane, packet->id, eviction->cells, packet->cells);
   check(cycle > packet->claim_verdict, cycle, "packet %d evicted before or with its claim's verdict in cycle %d",
         packet->id, packet->claim_verdict);
+
+  /* claims of one queue are served in decision order */
+  for (k = model->claimed_head; k < model->claimed_head + model->claimed_count; k++) {
+    const struct claimed *entry = &model->claimed[k];
+    const struct packet *older = &model->packets[entry->index];
+    if (entry->serial >= packet->claim_serial) break;
+    if (older->id == entry->id && older->queue == packet->queue && (older->state == NAMED || older->state == BEYOND)) {
+      fail(cycle, "lane %d evicts packet %d of queue %d before packet %d of an earlier claim (verdict in cycle %d)",
+           eviction->lane, packet->id, packet->queue, older->id, entry->verdict);
+      break;
+    }
+  }
   model->counts[SBM_COUNT_EVICTIONS]++;
   if (packet->state == NAMED) {
     model->counts[SBM_COUNT_NAMED_EVICTIONS]++;
@@ -1241,6 +1294,7 @@ void sbm_model_reset(void) {
     model->head[k] = NONE;
     model->tail[k] = NONE;
     model->track_count[k] = 0;
+    model->straddler_count[k] = 0;
     model->pressed_cycle[k] = -1000;
     model->started_cycle[k] = -1000;
   }

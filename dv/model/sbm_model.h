@@ -88,7 +88,7 @@ int sbm_model_count(int which);
 /* cycles from the first decision since reset to the last, both included */
 #define SBM_COUNT_DECISION_CYCLES 23
 /* push-outs whose victim port or lowest victim class differs from exact LQD
-   without window limits on the unadjusted state */
+   on the state without the straddlers' cells freed */
 #define SBM_COUNT_VICTIM_DEVIATIONS 24
 /* packets that push-out verdicts name or cover beyond a window */
 #define SBM_COUNT_CLAIMED_PACKETS 25
@@ -175,7 +175,7 @@ struct sbm_decide_result {
   int beyond_decision;    /* step 8b taken for some class */
   /* claims per class, all zero unless ADMIT_PUSHOUT */
   struct sbm_decide_claim claim[SBM_MODEL_CLASSES];
-  /* exact LQD without window limits on the same state (push-out only) */
+  /* exact LQD on the same state (push-out only) */
   int ideal_code;
   int ideal_victim_port;
   int ideal_victim_class;

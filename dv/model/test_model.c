@@ -178,17 +178,21 @@ static void test_decide(void) {
   expect_value(result.next.queue[8].cells_below, 20, "decide: cells below the region");
   expect_value(result.surplus, 0, "decide: no surplus beyond the window");
 
-  /* X(q) > 0 limits the offer to the window */
+  /* with X(q) > 0 the class still offers every eligible cell, and a second claim goes beyond */
   state = result.next;
   fill_window(&state.queue[8], 2, 1, 500);
   state.queue[8].elig += 2;
   state.queue[8].len += 2;
   arrival.length = 3 * 128;
-  expect_value(sbm_model_decide(&state, &arrival, &result), DROP_POLICY, "decide: region limits the offer");
-  expect_value(result.ideal_code, ADMIT_PUSHOUT, "decide: unlimited LQD would push out");
+  expect_value(sbm_model_decide(&state, &arrival, &result), ADMIT_PUSHOUT, "decide: an open region does not limit the offer");
+  expect_value(result.claim[0].named, 2, "decide: the window is named first");
+  expect_value(result.claim[0].beyond, 1, "decide: a second beyond claim");
+  expect_value(result.next.queue[8].beyond, 8, "decide: X(q) sums the claims");
+  expect_value(result.next.queue[8].cells_below, 19, "decide: cells below, the smaller of the two");
   arrival.length = 2 * 128;
   expect_value(sbm_model_decide(&state, &arrival, &result), ADMIT_PUSHOUT, "decide: window still offers");
-  expect_value(result.claim[0].beyond, 0, "decide: no second region");
+  expect_value(result.claim[0].beyond, 0, "decide: no beyond cells when the window covers");
+  expect_value(result.next.queue[8].cells_below, 20, "decide: cells below unchanged");
 
   /* reservation, U and own from the lagged lengths */
   memset(&state, 0, sizeof state);
@@ -370,16 +374,17 @@ static void test_beyond(int variant) {
   evict(0, ids[1]);
   tick_to(now + 1);
 
-  /* decisions in e + 1 and e + 2 around the straddler's surplus */
+  /* the probe of e + 1 takes one uncovered cell of the straddler as credit, 7 are surplus in
+     S(e + 1), and the arrival of e + 2 names the 8-cell packet */
   e = now + 1;
   probe = descriptor(0, 7, 7, 1);
   tick_to(e);
   evict(1, ids[0]);
   second = descriptor(1, 7, 7, 8);
   tick_to(e + 3);
-  verdict(0, probe, variant == 2 ? ADMIT : ADMIT_PUSHOUT, variant == 2 ? 0 : 1, variant == 2 ? 0 : 1);
+  verdict(0, probe, variant == 2 ? ADMIT : ADMIT_PUSHOUT, variant == 2 ? 0 : 1, 0);
   tick_to(e + 4);
-  verdict(1, second, ADMIT, 0, 0);
+  verdict(1, second, ADMIT_PUSHOUT, 1, 1);
   tick_to(now + 1);
   evict(0, ids[count - 1]);
   if (variant) {
@@ -389,7 +394,7 @@ static void test_beyond(int variant) {
   }
   expect_value(finish(), 0, "beyond: jumbo against one-cell victims, straddler surplus at its report");
   expect_value(sbm_model_history(SBM_HISTORY_FREE, 0, e), 0, "beyond: no surplus in S(e)");
-  expect_value(sbm_model_history(SBM_HISTORY_FREE, 0, e + 1), 15, "beyond: surplus in S(e + 1)");
+  expect_value(sbm_model_history(SBM_HISTORY_FREE, 0, e + 1), 7, "beyond: surplus in S(e + 1)");
   expect_value(sbm_model_queue_beyond(8), 0, "beyond: region ended");
   expect_value(sbm_model_queue_len(8), 0, "beyond: victim queue empty");
   expect_value(sbm_model_count(SBM_COUNT_BEYOND_EVICTIONS), 2, "beyond: beyond evictions");
@@ -452,12 +457,11 @@ static void test_straddler_blocks(int wrong) {
 }
 
 /*
-  X(q) > 0 limits the offer to the window, and the deviation counts see it.
-  Exact LQD frees the 36 uncovered cells of the 40-cell straddler at the
-  first claim, so it admits the later arrivals and evicts nothing: the 52-cell
-  packet of port 2, the two one-cell packets and the 4-cell and 72-cell
-  packets of class 1 are inversions. It would have used 1 and then 3 of the
-  36 cells.
+  X(q) > 0 does not limit the offer: later claims on the queue go beyond its
+  window again and take the 40-cell straddler's uncovered cells as credit.
+  Exact LQD frees those 36 cells at the first claim, so it admits the later
+  arrivals and evicts nothing: the 52-cell packet of port 2 and the two
+  one-cell packets are inversions.
 */
 static void test_region_limit(void) {
   int ports[20];
@@ -478,16 +482,16 @@ static void test_region_limit(void) {
   load(count, ports, classes, cells, ids);
   ports[0] = 2, classes[0] = 0, cells[0] = 52;
   load(1, ports, classes, cells, &ids[count]);
-  expect_value(sbm_model_free(), 0, "region limit: buffer full");
+  expect_value(sbm_model_free(), 0, "region: buffer full");
 
   /* 20 cells: 16 named, 4 beyond from the 40-cell head */
   a = descriptor(0, 3, 0, 20);
   tick_to(now + 4);
   verdict(0, a, ADMIT_PUSHOUT, 1, 0);
   tick_to(now + 1);
-  expect_value(sbm_model_queue_beyond(8), 4, "region limit: X(q)");
-  expect_value(sbm_model_count(SBM_COUNT_CLAIMED_PACKETS), 17, "region limit: 16 named packets and the straddler");
-  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 0, "region limit: exact LQD takes the same packets");
+  expect_value(sbm_model_queue_beyond(8), 4, "region: X(q)");
+  expect_value(sbm_model_count(SBM_COUNT_CLAIMED_PACKETS), 17, "region: 16 named packets and the straddler");
+  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 0, "region: exact LQD takes the same packets");
 
   /* port 2 is longest now, and its 52-cell packet makes room for two 1-cell packets of queue 8 */
   b = descriptor(0, 1, 0, 1);
@@ -498,26 +502,28 @@ static void test_region_limit(void) {
   deliver(b);
   deliver(c);
   tick_to(now + 4);
-  expect_value(sbm_model_queue_window(8), 2, "region limit: window refilled by commits");
-  expect_value(sbm_model_free(), 50, "region limit: free count");
+  expect_value(sbm_model_queue_window(8), 2, "region: window refilled by commits");
+  expect_value(sbm_model_free(), 50, "region: free count");
 
-  /* deficit 3: class 0 offers only its window of 2, class 1 gives the rest */
+  /* deficit 3: class 0 names its window of 2 and claims one more cell beyond it, as credit */
   a = descriptor(0, 3, 0, 53);
   tick_to(now + 4);
   verdict(0, a, ADMIT_PUSHOUT, 1, 0);
   tick_to(now + 1);
-  expect_value(sbm_model_count(SBM_COUNT_VICTIM_DEVIATIONS), 0, "region limit: window covers, no victim deviation");
-  expect_value(sbm_model_count(SBM_COUNT_CLAIMED_PACKETS), 21, "region limit: claimed packets");
-  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 4, "region limit: evictions that the straddler's free cells avoid");
+  expect_value(sbm_model_queue_beyond(8), 5, "region: a second beyond claim adds to X(q)");
+  expect_value(sbm_model_count(SBM_COUNT_VICTIM_DEVIATIONS), 0, "region: no victim deviation");
+  expect_value(sbm_model_count(SBM_COUNT_CLAIMED_PACKETS), 20, "region: the window's packets claimed");
+  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 3, "region: evictions that the straddler's free cells avoid");
 
-  /* window empty: class 0 offers nothing, the unlimited LQD would take class 0 */
+  /* window empty: class 0 still offers the straddler's uncovered cells */
   a = descriptor(0, 3, 0, 4);
   tick_to(now + 4);
-  verdict(0, a, ADMIT_PUSHOUT, 1, 1);
+  verdict(0, a, ADMIT_PUSHOUT, 1, 0);
   tick_to(now + 1);
-  expect_value(sbm_model_count(SBM_COUNT_VICTIM_DEVIATIONS), 1, "region limit: victim deviation counted");
-  expect_value(sbm_model_count(SBM_COUNT_INVERSIONS), 5, "region limit: the class 1 packet is inverted");
-  expect_value(errors, 0, "region limit: verdicts accepted");
+  expect_value(sbm_model_queue_beyond(8), 9, "region: a third beyond claim");
+  expect_value(sbm_model_count(SBM_COUNT_CLAIMED_PACKETS), 20, "region: a claim covered by credit evicts nothing");
+  expect_value(sbm_model_count(SBM_COUNT_VICTIM_DEVIATIONS), 0, "region: class 0 is the victim class");
+  expect_value(errors, 0, "region: verdicts accepted");
 }
 
 /* a verdict must be exactly four cycles after its descriptor */
@@ -822,11 +828,14 @@ static void test_track_refill(int variant) {
   /* the dropped 2-cell packet is claimed beyond the window, its surplus waits for its report */
   claim(1, ADMIT_PUSHOUT, 1, variant == 1 ? 1 : 0);
   expect_value(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS), 1, "track: the 33rd packet lies beyond");
-  claim(1, variant == 2 ? ADMIT : ADMIT_PUSHOUT, variant == 2 ? 0 : 1, variant == 2 ? 0 : 1);
+  /* the next cell is the straddler's uncovered cell, taken as credit */
+  claim(1, variant == 2 ? ADMIT : ADMIT_PUSHOUT, variant == 2 ? 0 : 1, 0);
 
-  for (k = 0; k < 33; k++) named[k] = ids[k];
-  named[33] = ids[35];
-  evict_list(named, 34);
+  /* claims of one queue are served in decision order, newest packets first */
+  for (k = 0; k < 33; k++) named[k] = ids[32 - k];
+  evict_list(named, 16);
+  evict_list(&named[16], 16);
+  evict_list(&named[32], 1);
   if (variant) {
     expect(finish() != 0, variant == 1 ? "track: a block that never refills is rejected"
                                        : "track: a block that tracks 33 entries is rejected");
@@ -857,13 +866,15 @@ static void test_track_same_cycle(int variant) {
   expect_value(sbm_model_queue_beyond(8), 2, "same cycle: X(q)");
   expect_value(sbm_model_queue_tracked(8), 0, "same cycle: tracked entries dropped by the beyond claim");
 
-  /* the region limits class 0 to its empty window */
-  claim(1, ADMIT_PUSHOUT, 1, variant ? 0 : 1);
-  for (k = 0; k < 18; k++) named[k] = ids[2 + k];
-  named[18] = ids[22];
-  evict_list(named, 19);
+  /* class 0 still offers its two eligible cells, and the claim goes beyond again */
+  claim(1, ADMIT_PUSHOUT, 1, variant ? 1 : 0);
+  expect_value(sbm_model_queue_beyond(8), 3, "same cycle: second beyond claim");
+  for (k = 0; k < 19; k++) named[k] = ids[19 - k];
+  evict_list(named, 16);
+  evict_list(&named[16], 2);
+  evict_list(&named[18], 1);
   if (variant) {
-    expect(finish() != 0, "same cycle: a refill within the cycle is rejected");
+    expect(finish() != 0, "same cycle: a claim limited to the empty window is rejected");
     return;
   }
   expect_value(finish(), 0, "same cycle: refill at the end of the cycle only");
@@ -883,26 +894,32 @@ static void test_track_beyond(int variant) {
   expect_value(sbm_model_queue_beyond(8), 4, "track beyond: X(q)");
   expect_value(sbm_model_queue_tracked(8), 0, "track beyond: tracked entries dropped");
   expect_value(sbm_model_queue_window(8), 0, "track beyond: window not refilled");
-  claim(1, ADMIT_PUSHOUT, 1, 1);
-  for (k = 0; k < 20; k++) named[k] = ids[4 + k];
-  named[20] = ids[26];
-  evict_list(named, 21);
-  tick_to(now + 2);
-  expect_value(sbm_model_queue_beyond(8), 0, "track beyond: region ended");
-  expect_value(sbm_model_queue_elig(8), 4, "track beyond: four packets eligible");
-  expect_value(sbm_model_queue_window(8), 0, "track beyond: they never return to the window");
 
-  /* 71 free cells, so 72 cells claim one beyond, and the next arrival finds the region */
-  claim(72, ADMIT_PUSHOUT, 1, 0);
-  expect_value(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS), 2, "track beyond: second beyond decision");
-  claim(1, ADMIT_PUSHOUT, 1, variant ? 0 : 1);
-  named[0] = ids[3];
-  named[1] = ids[25];
-  evict_list(named, 2);
+  /* the window stays empty, so the next cell of class 0 is claimed beyond it too */
+  claim(1, ADMIT_PUSHOUT, 1, variant ? 1 : 0);
+  expect_value(sbm_model_queue_beyond(8), 5, "track beyond: second beyond claim");
+  for (k = 0; k < 21; k++) named[k] = ids[23 - k];
+  evict_list(named, 20);
+  evict_list(&named[20], 1);
+  tick_to(now + 3);
   if (variant) {
-    expect(finish() != 0, "track beyond: a block that refills from under the region is rejected");
+    expect(finish() != 0, "track beyond: a claim limited to the empty window is rejected");
     return;
   }
+  expect_value(sbm_model_queue_beyond(8), 0, "track beyond: region ended");
+  expect_value(sbm_model_queue_elig(8), 3, "track beyond: three packets eligible");
+  expect_value(sbm_model_queue_window(8), 0, "track beyond: they never return to the window");
+
+  /* no free cell: 72 cells take the last 3 of class 0 beyond the window and a 72-cell packet of
+     class 1, and the surplus of 3 admits the next arrival */
+  claim(72, ADMIT_PUSHOUT, 1, 0);
+  expect_value(sbm_model_count(SBM_COUNT_BEYOND_DECISIONS), 3, "track beyond: third beyond decision");
+  claim(1, ADMIT, 0, 0);
+  named[0] = ids[2];
+  named[1] = ids[1];
+  named[2] = ids[0];
+  named[3] = ids[26];
+  evict_list(named, 4);
   expect_value(finish(), 0, "track beyond: entries below the window dropped by the beyond claim");
 }
 
@@ -997,6 +1014,7 @@ struct sim_claim {
   int named[16];
   int count;
   int beyond;
+  int credit;
   int next;
 };
 
@@ -1026,6 +1044,7 @@ static struct {
   int resv_cycle[8];
   int claim_head[64];
   int claim_tail[64];
+  int busy[64];
   int pipe_fifo[4][64];
   int pipe_head[4];
   int pipe_count[4];
@@ -1124,16 +1143,27 @@ static void sim_commit(int id) {
   packets[id].in_window = 1;
 }
 
+/* a straddler's uncovered cells go to the claims of its queue not yet walked, the rest is surplus */
 static void sim_report(int id) {
-  struct sbm_decide_queue *queue = &sim.state.queue[packets[id].queue];
-  int surplus = packets[id].cells - packets[id].covered;
-  queue->beyond -= packets[id].covered;
+  int q = packets[id].queue;
+  struct sbm_decide_queue *queue = &sim.state.queue[q];
+  int uncovered = packets[id].cells - packets[id].covered;
+  int surplus = uncovered;
+  int next;
+  for (next = sim.claim_head[q]; next && surplus > 0; next = claims[next].next) {
+    int give = claims[next].beyond - claims[next].credit;
+    if (give > surplus) give = surplus;
+    claims[next].credit += give;
+    surplus -= give;
+  }
+  queue->beyond -= packets[id].covered + uncovered - surplus;
   queue->len -= surplus;
   queue->elig -= surplus;
-  queue->cells_below -= surplus;
+  queue->cells_below = queue->cells_below > surplus ? queue->cells_below - surplus : 0;
   sim.state.free_cells += surplus;
   if (queue->beyond == 0) queue->cells_below = 0;
-  list_drop(packets[id].queue, id);
+  sim.busy[q]--;
+  list_drop(q, id);
 }
 
 /* what enters S(cycle) */
@@ -1154,14 +1184,13 @@ static void sim_later(int cycle) {
   sim.later_count = kept;
 }
 
-/* head: oldest listed packet that no claim names; an evicted straddler keeps
-   its uncovered cells until its report enters the state */
+/* head: oldest listed packet that no claim names; packets evicted beyond a
+   window stay listed until their reports enter the state */
 static int sim_head(int queue) {
   int k;
   for (k = 0; k < sim.list_count[queue]; k++) {
     int id = sim.list[queue][k];
-    if (packets[id].state == P_QUEUED) return id;
-    if (packets[id].state == P_GONE && packets[id].covered < packets[id].cells) return id;
+    if (packets[id].state != P_NAMED) return id;
   }
   return -1;
 }
@@ -1185,12 +1214,19 @@ static void sim_starts(int cycle) {
     if (counts->beyond > 0 && packets[head].cells > counts->cells_below &&
         !(sim.mutant == START_IGNORES_REGION && sim.mutated))
       continue;
-    if (packets[head].state != P_QUEUED) continue;
+    if (packets[head].state != P_QUEUED || packets[head].walked) {
+      if (sim.mutant == HONEST) {
+        printf("sim: the start rule lets claimed packet %d of queue %d start\n", head, queue);
+        sim.errors++;
+      }
+      continue;
+    }
     sim.response[port] = head;
     sim.beats_left[port] = packets[head].cells;
     counts->len -= packets[head].cells;
     counts->elig -= packets[head].cells;
     if (counts->beyond > 0) counts->cells_below -= packets[head].cells;
+    if (counts->cells_below < 0) counts->cells_below = 0;
     if (packets[head].in_track) {
       if (sim.track_id[queue][0] != head) {
         printf("sim: started packet %d is not the bottom tracked entry\n", head);
@@ -1249,6 +1285,7 @@ static void sim_decide(int cycle) {
       claim->verdict_cycle = cycle + 2;
       claim->count = result.claim[c].named;
       claim->beyond = result.claim[c].beyond;
+      claim->credit = 0;
       claim->next = 0;
       if (sim.track_count[queue] < before[queue]) {
         printf("sim: queue %d tracks %d entries for a window of %d\n", queue, sim.track_count[queue], before[queue]);
@@ -1282,10 +1319,10 @@ static void sim_decide(int cycle) {
 /* a claim's walk over the live list: named packets, then whole packets below */
 static void sim_walk(int cycle, int queue) {
   struct sim_claim *claim = &claims[sim.claim_head[queue]];
-  int remaining = claim->beyond;
+  int remaining = claim->beyond - claim->credit;
   int named = 0;
   int k;
-  if (claim->verdict_cycle >= cycle || sim.evict_count > 200) return;
+  if (claim->verdict_cycle >= cycle || sim.evict_count > 200 || sim.busy[queue] != 0) return;
   for (k = sim.list_count[queue] - 1; k >= 0; k--) {
     int id = sim.list[queue][k];
     if (packets[id].seq >= claim->seq || packets[id].walked) continue;
@@ -1297,6 +1334,7 @@ static void sim_walk(int cycle, int queue) {
       named++;
       packets[id].walked = 1;
       packets[id].covered = packets[id].cells;
+      sim.busy[queue]++;
       sim.pending_evict[sim.evict_count] = id;
       sim.pending_covered[sim.evict_count++] = 0;
       continue;
@@ -1305,6 +1343,7 @@ static void sim_walk(int cycle, int queue) {
     packets[id].walked = 1;
     packets[id].covered = remaining < packets[id].cells ? remaining : packets[id].cells;
     remaining -= packets[id].covered;
+    sim.busy[queue]++;
     sim.pending_evict[sim.evict_count] = id;
     sim.pending_covered[sim.evict_count++] = 1;
   }
@@ -1314,6 +1353,7 @@ static void sim_walk(int cycle, int queue) {
       if (packets[id].walked || packets[id].state != P_QUEUED) continue;
       packets[id].walked = 1;
       packets[id].covered = 0;
+      sim.busy[queue]++;
       sim.pending_evict[sim.evict_count] = id;
       sim.pending_covered[sim.evict_count++] = 1;
       break;
@@ -1336,6 +1376,7 @@ static void sim_evictions(int cycle) {
     sim.evictions++;
     if (sim.mutant == SKIP_EVICTION && sim.mutated && !beyond) {
       sim.mutant = HONEST;
+      sim.busy[packets[id].queue]--;
       list_drop(packets[id].queue, id);
       continue;
     }
@@ -1343,6 +1384,7 @@ static void sim_evictions(int cycle) {
     if (beyond) {
       later_add(cycle + (sim.mutant == SURPLUS_EARLY && sim.mutated ? 0 : 1), LATER_REPORT, id);
     } else {
+      sim.busy[packets[id].queue]--;
       list_drop(packets[id].queue, id);
     }
     packets[id].state = P_GONE;
@@ -1627,13 +1669,28 @@ static void test_random_mutants(void) {
   int mutant;
   for (mutant = VERDICT_LATE; mutant < MUTANTS; mutant++) {
     char name[96];
-    int cells = mutant == RESV_EARLY || mutant == START_IGNORES_REGION ? 256 : 1024;
+    int cells = mutant == RESV_EARLY ? 256 : 1024;
     int hot = mutant >= SURPLUS_EARLY && mutant != RESV_EARLY ? 4 : 0;
-    /* two arrivals must empty one window within a cycle, which needs a single hot queue */
-    if (mutant == REFILL_IN_CYCLE) cells = 4096;
-    if (mutant == START_IGNORES_REGION || mutant == REFILL_IN_CYCLE) hot = 1;
+    unsigned seed = 99u;
+    /*
+      A start inside a region takes cells that a claim not yet walked holds,
+      so the block's own counts break before the model sees the start. The
+      directed straddler and beyond cases reject such starts instead.
+    */
+    if (mutant == START_IGNORES_REGION) continue;
+    /*
+      Two arrivals must empty one window within a cycle, which needs a single
+      hot queue. A refill within the cycle changes a verdict only where the
+      refilled packets differ from the cells claimed beyond the window, which
+      seed 102 reaches.
+    */
+    if (mutant == REFILL_IN_CYCLE) {
+      cells = 4096;
+      hot = 1;
+      seed = 102u;
+    }
     snprintf(name, sizeof name, "mutant caught: %s", names[mutant]);
-    expect(sim_run(cells, 1, hot, mutant, 99u, 30000) > 0, name);
+    expect(sim_run(cells, 1, hot, mutant, seed, 30000) > 0, name);
   }
 }
 
