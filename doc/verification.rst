@@ -63,7 +63,10 @@ every event that a decision cycle needs is known. It checks the following.
   on a named head and the empty answer near a claimed region.
 * Each eviction against the set of packets that the claims of its queue
   must evict, each exactly once and never in the cycle of its claim's
-  verdict. At the end of the test no expected eviction may be missing.
+  verdict, and no event of a queue's claim before every event of its older
+  claims on that queue. A claim's beyond cells less the credit it takes from
+  unreported straddlers of the queue decide its set. At the end of the test
+  no expected eviction may be missing.
 * The eviction deadline. Every packet that a claim names or takes beyond a
   window must have its event no later than ``EVICT_WINDOW`` cycles after the
   claim's verdict. The oldest claimed packet still without its event is
@@ -170,7 +173,7 @@ Test                         What it covers
                              beyond the window so that S straddles, a dequeue request on the
                              queue and two later arrivals (DR-17).
 ``decision_cases``           The directed cases of ``dv/tests/cases/decisions.tsv``, worked
-                             by hand at 1,024 cells: window limit after a beyond claim,
+                             by hand at 1,024 cells: beyond claims after a beyond claim,
                              reservations in the offer, own-port classes, malformed
                              descriptors between claims.
 ``config_timing``            A reservation or alpha write counts from the decisions two
@@ -852,11 +855,9 @@ Known weaknesses
   ``reset_full_rate`` and ``free_port_contention`` catch both, and
   ``line_rate_64`` one of them. ``free_port_contention`` catches them only
   with its paired fill, in which two packets of one queue share chunks.
-* The model checks the set of packets each claim evicts, not the order of
-  events, which the specification leaves free. A dispatcher that served a
-  younger claim of a queue first is seen only where that changes the set,
-  which ``claims_order_mixed`` and ``shared_chunk_eviction`` arrange with
-  packets of different sizes and claims beyond the window.
+* The model checks the set of packets each claim evicts and that the claims
+  of one queue are served in decision order. The order of events within a
+  claim and across queues is free and is not checked.
 * A search walk of a claim with beyond cells only passes over the packets
   committed after the claim by comparing 16-bit commit numbers. A packet
   more than 32,768 commits older than the claim is passed over too, which

@@ -17,7 +17,7 @@ module tb #(
   localparam int VERDICT_LATENCY = 4;
   localparam int VERDICT_WINDOW = 8;
   localparam int START_WINDOW = 2048;
-  localparam int EVICT_WINDOW = 608336 + 3712 * (NUM_CELLS - 1);
+  localparam int EVICT_WINDOW = 608856 + 15080 * (NUM_CELLS - 1);
   localparam int REPORT_DELAY = 2;
   localparam int CONFIG_DELAY = 2;
   localparam int RESV_LAG = 4;
