@@ -63,7 +63,10 @@ every event that a decision cycle needs is known. It checks the following.
   on a named head and the empty answer near a claimed region.
 * Each eviction against the set of packets that the claims of its queue
   must evict, each exactly once and never in the cycle of its claim's
-  verdict. At the end of the test no expected eviction may be missing.
+  verdict, and no event of a queue's claim before every event of its older
+  claims on that queue. A claim's beyond cells less the credit it takes from
+  unreported straddlers of the queue decide its set. At the end of the test
+  no expected eviction may be missing.
 * The eviction deadline. Every packet that a claim names or takes beyond a
   window must have its event no later than ``EVICT_WINDOW`` cycles after the
   claim's verdict. The oldest claimed packet still without its event is
@@ -75,10 +78,15 @@ every event that a decision cycle needs is known. It checks the following.
 * Its own invariants. ``F`` plus the queued and read cells equals
   ``NUM_CELLS``, and windows and regions stay consistent.
 
-For every push-out the model also computes exact priority-aware LQD without
-window limits on the same state and counts an inversion when the victim port
-or class differs, and a beyond-window decision when a claim goes beyond a
-window. ``sbm_model_decide()`` exposes the decision function on an explicit
+For every arrival that does not fit the visible free cells the model also
+decides exact priority-aware LQD on its state, as the specification defines
+it for inversions, and marks the packets that exact LQD would evict. Every
+packet that the verdict names or covers beyond a window and that is not
+marked counts as an inversion. The model also counts push-outs whose victim
+port or class differs from exact LQD on the state without the straddlers'
+cells freed (victim deviations), push-outs that exact LQD admits into free
+cells (surplus evictions), policy drops that exact LQD admits or pushes out
+(deviating drops) and beyond-window decisions. ``sbm_model_decide()`` exposes the decision function on an explicit
 state for the decision-path unit testbench. ``make model-test`` runs the
 directed self-test ``dv/model/test_model.c``, which includes illegal
 verdicts, starts and evictions that must be rejected.
@@ -165,7 +173,7 @@ Test                         What it covers
                              beyond the window so that S straddles, a dequeue request on the
                              queue and two later arrivals (DR-17).
 ``decision_cases``           The directed cases of ``dv/tests/cases/decisions.tsv``, worked
-                             by hand at 1,024 cells: window limit after a beyond claim,
+                             by hand at 1,024 cells: beyond claims after a beyond claim,
                              reservations in the offer, own-port classes, malformed
                              descriptors between claims.
 ``config_timing``            A reservation or alpha write counts from the decisions two
@@ -234,6 +242,14 @@ Test                         What it covers
                              packets commit behind it and are pushed out or dequeued, so the
                              tail takes the head's commit number. The head must then start
                              as the oldest packet.
+``claim_beyond_wrap_33000``, A one-cell packet A stays the bottom of queue 0 while 33,000 (or
+``claim_beyond_wrap_66000``  66,000) newer one-cell packets commit to the queue and are named
+                             again by claims of ports 1 to 7, and port 0 is never dequeued.
+                             The window is then named empty, a class 7 reservation hides the
+                             free cells, and a one-cell arrival claims one cell beyond the
+                             window, which only A covers. A's event (queue 0, its first cell,
+                             one cell) must come within ``EVICT_WINDOW``, while five packets
+                             commit to queue 0 above the claim.
 ``claims_order_mixed``       Bursts of four arrivals a cycle against victim ports whose packets
                              hold one to seven cells in an irregular order, so that records of
                              one cycle and of consecutive cycles claim the same queue next to
@@ -266,6 +282,14 @@ Test                         What it covers
                              25 evicted runs, 40 dequeued runs, 250 allocated cells and 10
                              cycles with evicted runs waiting, a dequeue run and an allocation
                              per 100 cycles.
+``offer_after_beyond_*``     Queue 0 holds 200 one-cell packets and a class 7 reservation hides
+                             the free cells. A 20-cell arrival to port 1 names the window of
+                             queue 0 and claims 4 cells beyond it, and a one-cell arrival to
+                             port 1 follows in the same cycle or 1 to 3 cycles later (``_0`` to
+                             ``_3``), or in the same cycle with 20 one-cell packets in queue 1
+                             (``_higher``). Queue 0 still holds 180 eligible cells, so the
+                             second arrival must push out one more packet of queue 0 (victim
+                             0/0), and 21 cells of queue 0 and none of queue 1 are evicted.
 ``reset_apb_in_reset``       ``rst_n`` low for 3 to 6 cycles while an APB master that is not reset
                              with the block writes ``IRQ_ENABLE`` with its access phase one or two
                              cycles before ``rst_n`` rises, and holds the write until
@@ -333,7 +357,8 @@ Targets
 -------
 
 The runs of ``dv/tests/targets.tsv`` measure the requirements' targets and
-print one ``TARGET`` line each. A missed target is reported, not failed. A
+print one ``TARGET`` line each. A missed target is reported, not failed,
+except target 3, whose runs fail when the figure is above 0.5 %. A
 figure whose set-up did not hold, for example a buffer that never filled, is
 void. Its line reads ``missed, void:`` with the reason, and the run fails. A
 short run of each target is also in ``make test``.
@@ -369,17 +394,17 @@ Priority inversions (target 3)  The three-class stress mix (``target_stress_mix`
                                 phases of equal length (equal loads, two tied victim ports fed
                                 by the other six, half of the traffic to port 0, Zipfian). The
                                 run fails unless most measured arrivals meet a full buffer. The
-                                figure is the model's inversions (a push-out whose victim port
-                                or class differs from exact LQD without window limits) over
+                                figure is the model's priority inversions (evicted packets,
+                                named or covered beyond a window, that exact LQD on the same
+                                state would not evict, as the specification defines them) over
                                 push-out verdicts, 100,000 cycles at 1,024 cells in
                                 ``make test`` and 1,000,000 at 65,536 cells in ``make targets``
-                                (``target_stress_mix_full``). The run also prints evictions that
-                                a straddler's surplus, free at once in the exact policy, would
-                                have avoided, and policy drops that the exact policy would push
-                                out, each over push-out verdicts, with the share of
-                                beyond-window decisions and the decisions per cycle. The older
-                                mix ``target_inversions`` (classes 0, 3 and 7 on skewed and
-                                Zipfian ports) stays in both lists.
+                                (``target_stress_mix_full``). The run also prints the evicted
+                                packets, the victim deviations, surplus evictions and deviating
+                                drops over push-out verdicts, the share of beyond-window
+                                decisions and the decisions per cycle. The older mix
+                                ``target_inversions`` (classes 0, 3 and 7 on skewed and Zipfian
+                                ports) stays in both lists and is measured the same way.
 Verdict latency (target 4)      Checked on every verdict of every run.
 Throughput (target 5)           Cells delivered by the block over one offered trace, against the
                                 ideal model on the same trace. The difference either way must be
@@ -763,6 +788,27 @@ Run                            Result      Note
                                            cycle that ends at the first reset edge, and the
                                            write at that edge is lost. The held descriptor
                                            and request are taken once after the sweep.
+``claim_beyond_wrap_33000``    Fails       A is 33,001 commits older than the claim beyond
+                                           the window. ``a_named_older`` fires once in
+                                           cycle 186,282, after the three-packet named claim
+                                           decided in 186,273, and ``a_search_finds`` in
+                                           every cycle from 186,293, after the beyond claim
+                                           decided in 186,288. A has no event, and the run
+                                           stops on the watchdog.
+``claim_beyond_wrap_66000``    Passes      A is 66,003 commits older than the claim, whose
+                                           16-bit numbers compare in order again. A's event
+                                           came within 87 cycles of the claim's verdict.
+``offer_after_beyond_0`` to    Fail        The second arrival is dropped (``DROP_POLICY``),
+``offer_after_beyond_3``                   decided 0 to 3 cycles after the first, and 20
+                                           cells of queue 0 are evicted.
+``offer_after_beyond_higher``  Fails       The second arrival takes one packet of queue 1
+                                           (victim 0/1).
+``target_stress_mix_short``    Fails       Priority inversions 1.31 % of 4,667 push-outs
+                                           (61 of 12,287 evicted packets), against 0.5 %.
+                                           Victim deviations 0, surplus evictions 6,
+                                           deviating drops 497.
+``target_inversions_short``    Fails       Priority inversions 1.10 % of 545 push-outs (6
+                                           of 1,494 evicted packets), against 0.5 %.
 ``reset_one_cycle``            Fails       Seeds 1 to 3, with 0 to 25 cells free and 2 to
                                            22 claimed packets unevicted at the resets. The
                                            scoreboard and the model pass. The readies are
@@ -809,17 +855,15 @@ Known weaknesses
   ``reset_full_rate`` and ``free_port_contention`` catch both, and
   ``line_rate_64`` one of them. ``free_port_contention`` catches them only
   with its paired fill, in which two packets of one queue share chunks.
-* The model checks the set of packets each claim evicts, not the order of
-  events, which the specification leaves free. A dispatcher that served a
-  younger claim of a queue first is seen only where that changes the set,
-  which ``claims_order_mixed`` and ``shared_chunk_eviction`` arrange with
-  packets of different sizes and claims beyond the window.
+* The model checks the set of packets each claim evicts and that the claims
+  of one queue are served in decision order. The order of events within a
+  claim and across queues is free and is not checked.
 * A search walk of a claim with beyond cells only passes over the packets
   committed after the claim by comparing 16-bit commit numbers. A packet
-  more than 32,768 commits older than the claim would be passed over too. No
-  test reaches this, and a fix that counts the packets spliced after the
-  claim failed the link memory's unit testbench with four lanes and was not
-  kept.
+  more than 32,768 commits older than the claim is passed over too, which
+  ``claim_beyond_wrap_33000`` reaches and fails on. A fix that counts the
+  packets spliced after the claim failed the link memory's unit testbench
+  with four lanes and was not kept.
 * The throughput set-up was settled after three short runs. With classes
   drawn uniformly the figure depended on how each side spread its cells
   over classes, and the ideal model was no upper bound (-3.10 % and

@@ -78,6 +78,9 @@ struct packet {
   int claim_verdict;
   int covered;
   int delivered;
+  int exact_mark;
+  int claim_serial;
+  int credit_left;
   int prev;
   int next;
   int chain;
@@ -102,6 +105,7 @@ struct claimed {
   int index;
   int id;
   int verdict;
+  int serial;
 };
 
 struct held_eviction {
@@ -145,6 +149,10 @@ struct model {
   struct sbm_decide_state state;
   int track[QUEUES][TRACK];
   int track_count[QUEUES];
+  /* unreported straddlers of each queue in the decision order of their claims */
+  int *straddlers[QUEUES];
+  int straddler_count[QUEUES];
+  int straddler_capacity[QUEUES];
   int head[QUEUES];
   int tail[QUEUES];
   int pressed_cycle[QUEUES];
@@ -187,10 +195,12 @@ struct model {
 
   struct snapshot history[HISTORY];
 
-  /* uncovered straddler cells before their reports, and the part of them that
-     the exact policy would already have spent */
+  /* uncovered straddler cells before their reports, in all and per queue,
+     and the part of them that exact LQD would already have spent */
   int pending_surplus;
+  int pending_queue[QUEUES];
   int pending_spent;
+  int decision_serial;
   int first_decision;
   int last_decision;
 
@@ -269,11 +279,10 @@ static int threshold(int free_cells, int exponent) {
   return exponent >= 0 ? free_cells << exponent : free_cells >> -exponent;
 }
 
-static int class_offer(const struct sbm_decide_queue *queue, int resv, int limited) {
+static int class_offer(const struct sbm_decide_queue *queue, int resv) {
   int offer;
   if (resv == 0) offer = queue->elig;
   else offer = max_int(0, min_int(queue->elig, queue->len - resv - OVERSHOOT));
-  if (limited && queue->beyond > 0) offer = min_int(offer, window_cells(queue));
   return max_int(0, offer);
 }
 
@@ -384,13 +393,13 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
   allowed = victim != arrival->port ? 0xff : (1 << arrival->cls) - 1;
   for (c = 0; c < CLASSES; c++) {
     const struct sbm_decide_queue *queue = &state->queue[victim * CLASSES + c];
-    offer[c] = (allowed >> c & 1) ? class_offer(queue, state->resv[c], 1) : 0;
-    ideal_offer[c] = (allowed >> c & 1) ? class_offer(queue, state->resv[c], 0) : 0;
+    offer[c] = (allowed >> c & 1) ? class_offer(queue, state->resv[c]) : 0;
+    ideal_offer[c] = offer[c];
     offered += offer[c];
     ideal_offered += ideal_offer[c];
   }
 
-  /* exact LQD without window limits, for the inversion count */
+  /* exact LQD on the unadjusted state, for the victim deviation count */
   if (ideal_offered >= result->deficit) {
     result->ideal_code = ADMIT_PUSHOUT;
     result->ideal_victim_port = victim;
@@ -413,7 +422,7 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
   for (c = 0; c < CLASSES && rest > 0; c++) {
     struct sbm_decide_queue *queue = &state->queue[victim * CLASSES + c];
     struct sbm_decide_claim *claim = &result->claim[c];
-    int outside = queue->elig - window_cells(queue);
+    int region_open = queue->beyond > 0;
     if (!(allowed >> c & 1)) continue;
     while (rest > 0 && claim->taken < offer[c] && queue->window_count > 0) {
       const struct sbm_decide_packet *top = &queue->window[--queue->window_count];
@@ -428,7 +437,6 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
       claim->beyond = beyond;
       claim->taken += beyond;
       rest -= beyond;
-      if (queue->beyond == 0) queue->cells_below = outside - beyond;
       queue->beyond += beyond;
       result->beyond_decision = 1;
     }
@@ -436,6 +444,8 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
     claim->seq = queue->commit_seq;
     queue->len -= claim->taken;
     queue->elig -= claim->taken;
+    if (claim->beyond > 0)
+      queue->cells_below = region_open ? min_int(queue->cells_below, queue->elig) : queue->elig;
     taken_total += claim->taken;
     if (result->victim_class == NONE) result->victim_class = c;
   }
@@ -566,6 +576,7 @@ static void claimed_add(int index) {
   entry->index = index;
   entry->id = model->packets[index].id;
   entry->verdict = model->packets[index].claim_verdict;
+  entry->serial = model->packets[index].claim_serial;
 }
 
 /*
@@ -687,18 +698,14 @@ static int track_remove_bottom(int queue, int index) {
 /* starts */
 
 /*
-  The head is the oldest packet that still holds eligible cells: named
-  packets and packets wholly inside the claimed region are passed over, a
-  straddler is not.
+  The head is the oldest packet that is not named. Packets that a claim
+  evicts beyond a window stay eligible until their reports, and the start
+  rule's count of cells below keeps them from starting.
 */
 static int queue_head(int queue) {
   int index;
-  for (index = model->head[queue]; index != NONE; index = model->packets[index].next) {
-    const struct packet *packet = &model->packets[index];
-    if (packet->state == NAMED) continue;
-    if ((packet->state == BEYOND || packet->state == EVICTED) && packet->covered == packet->cells) continue;
-    return index;
-  }
+  for (index = model->head[queue]; index != NONE; index = model->packets[index].next)
+    if (model->packets[index].state != NAMED) return index;
   return NONE;
 }
 
@@ -712,6 +719,8 @@ static void start_apply(int cycle, int port, const struct port_state *state) {
   if (head != NONE && counts->elig > 0) {
     const struct packet *packet = &model->packets[head];
     if (counts->beyond == 0 || packet->cells <= counts->cells_below) expected = head;
+    if (expected != NONE && packet->state != QUEUED)
+      fail(cycle, "model: the start rule lets packet %d of queue %d start, which a claim evicts", packet->id, queue);
   }
   check(cycle >= state->request_cycle + DECISION_DELAY, cycle,
         "port %d first beat in cycle %d, start before request cycle %d + 2", port, cycle + START_BEAT,
@@ -745,10 +754,15 @@ static void start_apply(int cycle, int port, const struct port_state *state) {
   }
 }
 
+/* a packet named or covered by the decision being made */
+static void eviction_tally(const struct packet *packet) {
+  model->counts[SBM_COUNT_CLAIMED_PACKETS]++;
+  if (packet->exact_mark != model->decision_serial) model->counts[SBM_COUNT_INVERSIONS]++;
+}
+
 /* the beyond part of a claim, newest eligible packets outside the window first */
 static void beyond_mark(int cycle, int queue, int cells) {
   int remaining = cells;
-  int below = 0;
   int index;
   for (index = model->tail[queue]; index != NONE && remaining > 0; index = model->packets[index].prev) {
     struct packet *packet = &model->packets[index];
@@ -759,21 +773,42 @@ static void beyond_mark(int cycle, int queue, int cells) {
     }
     packet->state = BEYOND;
     packet->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
+    packet->claim_serial = model->decision_serial;
     packet->covered = min_int(packet->cells, remaining);
     claimed_add(index);
+    eviction_tally(packet);
     remaining -= packet->covered;
-    if (remaining == 0) below = packet->cells - packet->covered;
-    model->pending_surplus += packet->cells - packet->covered;
+    if (remaining == 0 && packet->covered < packet->cells) {
+      int *count = &model->straddler_count[queue];
+      packet->credit_left = packet->cells - packet->covered;
+      model->pending_surplus += packet->credit_left;
+      model->pending_queue[queue] += packet->credit_left;
+      model->straddlers[queue] = (int *)grow(model->straddlers[queue], &model->straddler_capacity[queue],
+                                             *count + 1, sizeof(int));
+      model->straddlers[queue][(*count)++] = index;
+    }
   }
-  if (remaining > 0) {
-    fail(cycle, "model: queue %d has %d beyond cells that no packet holds", queue, remaining);
-    return;
+  if (remaining > 0) fail(cycle, "model: queue %d has %d beyond cells that no packet holds", queue, remaining);
+}
+
+/*
+  The uncovered cells of the queue's unreported straddlers go first to later
+  claims, each straddler's in the decision order of the claims. A claim's
+  walk then covers its beyond cells less this credit.
+*/
+static int beyond_credit(int queue, int cells) {
+  int credit = 0;
+  int k;
+  for (k = 0; k < model->straddler_count[queue] && credit < cells; k++) {
+    struct packet *straddler = &model->packets[model->straddlers[queue][k]];
+    int give = min_int(straddler->credit_left, cells - credit);
+    straddler->credit_left -= give;
+    credit += give;
   }
-  for (; index != NONE; index = model->packets[index].prev)
-    if (model->packets[index].state == QUEUED) below += model->packets[index].cells;
-  if (below != model->state.queue[queue].cells_below)
-    fail(cycle, "model: queue %d cells below the region %d, packets hold %d", queue,
-         model->state.queue[queue].cells_below, below);
+  model->pending_surplus -= credit;
+  model->pending_queue[queue] -= credit;
+  model->pending_spent = max_int(0, model->pending_spent - credit);
+  return credit;
 }
 
 /* arrivals of one decision cycle */
@@ -816,22 +851,76 @@ static int held_back(const struct sbm_decide_state *state, const struct sbm_deci
 }
 
 /*
-  The exact policy takes packets whole, so a straddler's uncovered cells are
-  free at its claim and not at its report. A push-out or policy drop that
-  these cells would have admitted is an inversion of its own kind, and the
-  cells it would have used are not offered again.
+  Exact LQD takes packets whole and frees their surplus at once, so a
+  straddler's uncovered cells are free from its claim and not from its
+  report. The exact decision sees the state with those cells free and gone
+  from their queues, less the cells that earlier exact decisions would have
+  used, and sees every eligible packet. It marks the packets it would evict
+  with the decision's serial number and returns its code.
 */
-static void surplus_deviation(const struct sbm_decide_result *result, int free_before, int hidden) {
-  int spare = model->pending_surplus - model->pending_spent;
-  int free_exact = free_before + spare;
+static int exact_decide(int cycle, const struct sbm_decide_arrival *arrival, int hidden, int *exact_free_used) {
+  int n = cells_of(arrival->length);
+  int spare = max_int(0, model->pending_surplus - model->pending_spent);
+  int free_exact = model->state.free_cells + spare;
   int visible = free_exact - hidden;
-  if (spare <= 0 || result->cells == 0) return;
-  if (result->code != ADMIT_PUSHOUT && result->code != DROP_POLICY) return;
+  int plen[PORTS];
+  int offer[CLASSES];
+  int victim = 0;
+  int best = -1;
+  int allowed;
+  int offered = 0;
+  int rest;
+  int p;
+  int c;
+
+  *exact_free_used = 0;
   if (visible > free_exact) visible = free_exact;
-  if (visible < result->cells) return;
-  if (result->code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_SURPLUS_EVICTIONS]++;
-  else if (result->ideal_code != ADMIT_PUSHOUT) model->counts[SBM_COUNT_DEVIATING_DROPS]++;
-  model->pending_spent += min_int(spare, result->cells - result->visible);
+  if (visible < 0) visible = 0;
+  if (visible >= n) {
+    *exact_free_used = n;
+    return ADMIT;
+  }
+
+  for (p = 0; p < PORTS; p++) {
+    plen[p] = (p == arrival->port) ? n : 0;
+    for (c = 0; c < CLASSES; c++) {
+      int q = p * CLASSES + c;
+      plen[p] += model->state.queue[q].len - model->pending_queue[q];
+    }
+    if (plen[p] > best) {
+      best = plen[p];
+      victim = p;
+    }
+  }
+  allowed = victim != arrival->port ? 0xff : (1 << arrival->cls) - 1;
+  for (c = 0; c < CLASSES; c++) {
+    int q = victim * CLASSES + c;
+    struct sbm_decide_queue queue = model->state.queue[q];
+    queue.len -= model->pending_queue[q];
+    queue.elig -= model->pending_queue[q];
+    offer[c] = (allowed >> c & 1) ? class_offer(&queue, model->state.resv[c]) : 0;
+    offered += offer[c];
+  }
+  if (offered < n - visible) return DROP_POLICY;
+
+  /* whole packets from the tail of the lowest class upward */
+  rest = n - visible;
+  for (c = 0; c < CLASSES && rest > 0; c++) {
+    int q = victim * CLASSES + c;
+    int taken = 0;
+    int index;
+    for (index = model->tail[q]; index != NONE && rest > 0 && taken < offer[c];
+         index = model->packets[index].prev) {
+      struct packet *packet = &model->packets[index];
+      if (packet->state != QUEUED) continue;
+      packet->exact_mark = model->decision_serial;
+      taken += packet->cells;
+      rest = max_int(0, rest - packet->cells);
+    }
+  }
+  if (rest > 0) fail(cycle, "model: exact LQD finds %d cells short of its offers on port %d", rest, victim);
+  *exact_free_used = visible;
+  return ADMIT_PUSHOUT;
 }
 
 static void decide_packet(int cycle, int index, int *surplus_before) {
@@ -841,8 +930,9 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   int window_before[CLASSES];
   int victim;
   int port;
-  int free_before;
   int hidden;
+  int exact_code = ADMIT;
+  int exact_free_used = 0;
   int c;
 
   packet = &model->packets[index];
@@ -852,8 +942,10 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   port = 0;
   for (c = 0; c < CLASSES; c++) window_before[c] = 0;
   victim = victim_before(&arrival);
-  free_before = model->state.free_cells;
   hidden = held_back(&model->state, &arrival);
+  model->decision_serial++;
+  if (model->state.pushout && cells_of(arrival.length) > 0)
+    exact_code = exact_decide(cycle, &arrival, hidden, &exact_free_used);
   if (model->state.pushout) {
     /* the victim port is not known yet, so keep every window count */
     static int counts_before[QUEUES];
@@ -872,21 +964,25 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
   if (model->first_decision < 0) model->first_decision = cycle;
   model->last_decision = cycle;
   if (model->state.pushout && result.deficit > 0) press(cycle, &arrival, victim);
-  if (model->state.pushout) surplus_deviation(&result, free_before, hidden);
+  if (model->state.pushout && result.cells > 0) {
+    int block_free_used = 0;
+    int spare = max_int(0, model->pending_surplus - model->pending_spent);
+    if (result.code == ADMIT || result.code == ADMIT_PUSHOUT) block_free_used = min_int(result.cells, result.visible);
+    model->pending_spent += min_int(spare, max_int(0, exact_free_used - block_free_used));
+    if (result.code == ADMIT_PUSHOUT && exact_code == ADMIT) model->counts[SBM_COUNT_SURPLUS_EVICTIONS]++;
+    if (result.code == DROP_POLICY && exact_code != DROP_POLICY) model->counts[SBM_COUNT_DEVIATING_DROPS]++;
+  }
   if (result.visible > 0 && *surplus_before > 0 && result.code != DROP_MALFORMED)
     model->counts[SBM_COUNT_SURPLUS_REUSE]++;
   if (result.code == ADMIT || result.code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_ADMITTED_CELLS] += result.cells;
   if (result.code == DROP_POLICY) model->counts[SBM_COUNT_POLICY_DROPS]++;
-  if (result.code == DROP_POLICY && result.ideal_code == ADMIT_PUSHOUT) {
-    model->counts[SBM_COUNT_DROP_DEVIATIONS]++;
-    model->counts[SBM_COUNT_DEVIATING_DROPS]++;
-  }
+  if (result.code == DROP_POLICY && result.ideal_code == ADMIT_PUSHOUT) model->counts[SBM_COUNT_DROP_DEVIATIONS]++;
 
   if (result.code == ADMIT_PUSHOUT) {
     model->counts[SBM_COUNT_PUSHOUT_VERDICTS]++;
     if (result.ideal_victim_port != result.victim_port) model->counts[SBM_COUNT_PORT_DEVIATIONS]++;
     if (result.ideal_victim_port != result.victim_port || result.ideal_victim_class != result.victim_class)
-      model->counts[SBM_COUNT_INVERSIONS]++;
+      model->counts[SBM_COUNT_VICTIM_DEVIATIONS]++;
     if (result.beyond_decision) model->counts[SBM_COUNT_BEYOND_DECISIONS]++;
     *surplus_before += result.surplus;
     for (c = 0; c < CLASSES; c++) {
@@ -911,7 +1007,9 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
         named->in_track = 0;
         named->claim_verdict = cycle + VERDICT_LATENCY - DECISION_DELAY;
         named->covered = named->cells;
+        named->claim_serial = model->decision_serial;
         if (named->refilled) model->counts[SBM_COUNT_REFILLED_CLAIMS]++;
+        eviction_tally(named);
         claimed_add(popped);
       }
 
@@ -922,7 +1020,7 @@ static void decide_packet(int cycle, int index, int *surplus_before) {
           below->in_track = 0;
           below->in_window = 0;
         }
-        beyond_mark(cycle, queue, taken->beyond);
+        beyond_mark(cycle, queue, taken->beyond - beyond_credit(queue, taken->beyond));
       }
     }
   }
@@ -1010,21 +1108,37 @@ static void commit_apply(int cycle, int index) {
   model->counts[SBM_COUNT_COMMITS]++;
 }
 
+/*
+  A straddler's uncovered cells that later claims took as credit lower X(q);
+  the rest is surplus.
+*/
 static void report_apply(int cycle, int index) {
   struct packet *packet = &model->packets[index];
   struct sbm_decide_queue *queue = &model->state.queue[packet->queue];
-  int surplus = packet->cells - packet->covered;
-  if (queue->beyond < packet->covered || (surplus > 0 && surplus > queue->cells_below)) {
-    fail(cycle, "model: queue %d covers %d cells of %d outstanding", packet->queue, packet->covered, queue->beyond);
+  int uncovered = packet->cells - packet->covered;
+  int surplus = uncovered > 0 ? packet->credit_left : 0;
+  int credited = uncovered - surplus;
+  if (queue->beyond < packet->covered + credited) {
+    fail(cycle, "model: queue %d covers %d and credits %d cells of %d outstanding", packet->queue, packet->covered,
+         credited, queue->beyond);
     return;
   }
-  queue->beyond -= packet->covered;
+  queue->beyond -= packet->covered + credited;
+  if (uncovered > 0) {
+    int *straddlers = model->straddlers[packet->queue];
+    int *count = &model->straddler_count[packet->queue];
+    int k;
+    for (k = 0; k < *count && straddlers[k] != index; k++) continue;
+    if (k == *count) fail(cycle, "model: straddler %d of queue %d is not listed", packet->id, packet->queue);
+    else memmove(&straddlers[k], &straddlers[k + 1], sizeof(int) * (size_t)(--*count - k));
+  }
   if (surplus > 0) {
     model->pending_surplus -= surplus;
+    model->pending_queue[packet->queue] -= surplus;
     if (model->pending_spent > model->pending_surplus) model->pending_spent = model->pending_surplus;
     queue->len -= surplus;
     queue->elig -= surplus;
-    queue->cells_below -= surplus;
+    queue->cells_below = max_int(0, queue->cells_below - surplus);
     model->state.free_cells += surplus;
   }
   if (queue->beyond == 0) queue->cells_below = 0;
@@ -1100,6 +1214,7 @@ static void cycle_process(int cycle) {
 static void eviction_match(const struct held_eviction *eviction) {
   int cycle = eviction->cycle;
   int index;
+  int k;
   struct packet *packet = NULL;
   if (!model->pushout) {
     fail(cycle, "eviction on lane %d in the DT build", eviction->lane);
@@ -1124,6 +1239,18 @@ static void eviction_match(const struct held_eviction *eviction) {
         eviction->lane, packet->id, eviction->cells, packet->cells);
   check(cycle > packet->claim_verdict, cycle, "packet %d evicted before or with its claim's verdict in cycle %d",
         packet->id, packet->claim_verdict);
+
+  /* claims of one queue are served in decision order */
+  for (k = model->claimed_head; k < model->claimed_head + model->claimed_count; k++) {
+    const struct claimed *entry = &model->claimed[k];
+    const struct packet *older = &model->packets[entry->index];
+    if (entry->serial >= packet->claim_serial) break;
+    if (older->id == entry->id && older->queue == packet->queue && (older->state == NAMED || older->state == BEYOND)) {
+      fail(cycle, "lane %d evicts packet %d of queue %d before packet %d of an earlier claim (verdict in cycle %d)",
+           eviction->lane, packet->id, packet->queue, older->id, entry->verdict);
+      break;
+    }
+  }
   model->counts[SBM_COUNT_EVICTIONS]++;
   if (packet->state == NAMED) {
     model->counts[SBM_COUNT_NAMED_EVICTIONS]++;
@@ -1153,7 +1280,9 @@ void sbm_model_reset(void) {
   if (!model) return;
   memset(model->counts, 0, sizeof model->counts);
   model->pending_surplus = 0;
+  memset(model->pending_queue, 0, sizeof model->pending_queue);
   model->pending_spent = 0;
+  model->decision_serial = 0;
   model->first_decision = -1;
   model->last_decision = -1;
   memset(&model->state, 0, sizeof model->state);
@@ -1165,6 +1294,7 @@ void sbm_model_reset(void) {
     model->head[k] = NONE;
     model->tail[k] = NONE;
     model->track_count[k] = 0;
+    model->straddler_count[k] = 0;
     model->pressed_cycle[k] = -1000;
     model->started_cycle[k] = -1000;
   }
@@ -1434,17 +1564,19 @@ int sbm_model_tick(int cycle) {
 
 static double share(int part, int whole) { return whole == 0 ? 0.0 : 100.0 * part / whole; }
 
-/* inversions of every kind since reset, as counts and as shares of the push-outs */
+/* inversions since reset over the push-out verdicts, and the deviations by kind */
 static void inversion_report(void) {
   int pushouts = model->counts[SBM_COUNT_PUSHOUT_VERDICTS];
-  int victim = model->counts[SBM_COUNT_INVERSIONS];
+  int inverted = model->counts[SBM_COUNT_INVERSIONS];
+  int victim = model->counts[SBM_COUNT_VICTIM_DEVIATIONS];
   int surplus = model->counts[SBM_COUNT_SURPLUS_EVICTIONS];
   int drops = model->counts[SBM_COUNT_DEVIATING_DROPS];
   int span = sbm_model_count(SBM_COUNT_DECISION_CYCLES);
-  printf("RATIO inversions_by_kind %0.4f %% of %d push-outs: victim %d (%0.4f %%), surplus eviction %d "
-         "(%0.4f %%), deviating drop %d (%0.4f %%) of %d policy drops\n",
-         share(victim + surplus + drops, pushouts), pushouts, victim, share(victim, pushouts), surplus,
-         share(surplus, pushouts), drops, share(drops, pushouts), model->counts[SBM_COUNT_POLICY_DROPS]);
+  printf("RATIO inversions %0.4f %% of %d push-outs: %d of %d evicted packets not evicted by exact LQD; victim "
+         "deviation %d (%0.4f %%), surplus eviction %d (%0.4f %%), deviating drop %d (%0.4f %%) of %d policy drops\n",
+         share(inverted, pushouts), pushouts, inverted, model->counts[SBM_COUNT_CLAIMED_PACKETS], victim,
+         share(victim, pushouts), surplus, share(surplus, pushouts), drops, share(drops, pushouts),
+         model->counts[SBM_COUNT_POLICY_DROPS]);
   printf("RATIO decisions_per_cycle %0.4f, %d verdicts over decision cycles %d to %d\n",
          span == 0 ? 0.0 : (double)model->counts[SBM_COUNT_VERDICTS] / span, model->counts[SBM_COUNT_VERDICTS],
          model->first_decision, model->last_decision);
