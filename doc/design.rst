@@ -248,8 +248,9 @@ made earlier in the cycle (ties to the lower index), picks the classes of
 the victim port, and stops each class at the first window entry that covers
 its offer or the rest of the deficit. The running total at that entry less
 the deficit is the surplus of the class that finishes the claim. An offer
-does not depend on the claims outstanding on the queue. The beyond cells of
-a queue are summed over the four steps. In the
+does not depend on the claims outstanding on the queue. The beyond cells that
+the four arrivals take from each queue are summed after the steps, from the
+claims' own outputs, so no step waits for them. In the
 threshold build the step compares full-width counts against the Dynamic
 Threshold and the windows, regions and claims are constant zero.
 

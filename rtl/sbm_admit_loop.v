@@ -220,31 +220,29 @@ module sbm_admit_loop #(
   genvar pipe;
   generate
     for (pipe = 0; pipe < PIPES; pipe = pipe + 1) begin : g_step
-      wire [             DW-1:0] spent_before;
-      wire [       PORTS*DW-1:0] change_before;
-      wire [      QUEUES*DW-1:0] elig_before;
-      wire [      QUEUES*DW-1:0] room_before;
-      wire [      QUEUES*DW-1:0] least_before;
-      wire [   QUEUES*SUM_W-1:0] base_before;
-      wire [   QUEUES*SUM_W-1:0] left_before;
-      wire [      QUEUES*DW-1:0] taken_before;
-      wire [      QUEUES*DW-1:0] added_before;
-      wire [     COUNT_BITS-1:0] pops_before;
-      wire [         QUEUES-1:0] region_before;
-      wire [QUEUES*REGION_W-1:0] beyond_before;
+      wire [          DW-1:0] spent_before;
+      wire [    PORTS*DW-1:0] change_before;
+      wire [   QUEUES*DW-1:0] elig_before;
+      wire [   QUEUES*DW-1:0] room_before;
+      wire [   QUEUES*DW-1:0] least_before;
+      wire [QUEUES*SUM_W-1:0] base_before;
+      wire [QUEUES*SUM_W-1:0] left_before;
+      wire [   QUEUES*DW-1:0] taken_before;
+      wire [   QUEUES*DW-1:0] added_before;
+      wire [  COUNT_BITS-1:0] pops_before;
 
-      wire [             DW-1:0] spent_after;
-      wire [       PORTS*DW-1:0] change_after;
-      wire [      QUEUES*DW-1:0] elig_after;
-      wire [      QUEUES*DW-1:0] room_after;
-      wire [      QUEUES*DW-1:0] least_after;
-      wire [   QUEUES*SUM_W-1:0] base_after;
-      wire [   QUEUES*SUM_W-1:0] left_after;
-      wire [      QUEUES*DW-1:0] taken_after;
-      wire [      QUEUES*DW-1:0] added_after;
-      wire [     COUNT_BITS-1:0] pops_after;
-      wire [         QUEUES-1:0] region_after;
-      wire [QUEUES*REGION_W-1:0] beyond_after;
+
+      wire [          DW-1:0] spent_after;
+      wire [    PORTS*DW-1:0] change_after;
+      wire [   QUEUES*DW-1:0] elig_after;
+      wire [   QUEUES*DW-1:0] room_after;
+      wire [   QUEUES*DW-1:0] least_after;
+      wire [QUEUES*SUM_W-1:0] base_after;
+      wire [QUEUES*SUM_W-1:0] left_after;
+      wire [   QUEUES*DW-1:0] taken_after;
+      wire [   QUEUES*DW-1:0] added_after;
+      wire [  COUNT_BITS-1:0] pops_after;
+
 
       if (pipe == 0) begin : g_first
         assign spent_before  = {DW{1'b0}};
@@ -257,8 +255,6 @@ module sbm_admit_loop #(
         assign taken_before  = start_taken;
         assign added_before  = {QUEUES * DW{1'b0}};
         assign pops_before   = {COUNT_BITS{1'b0}};
-        assign region_before = {QUEUES{1'b0}};
-        assign beyond_before = {QUEUES * REGION_W{1'b0}};
       end else begin : g_next
         assign spent_before  = g_step[pipe-1].spent_after;
         assign change_before = g_step[pipe-1].change_after;
@@ -270,8 +266,6 @@ module sbm_admit_loop #(
         assign taken_before  = g_step[pipe-1].taken_after;
         assign added_before  = g_step[pipe-1].added_after;
         assign pops_before   = g_step[pipe-1].pops_after;
-        assign region_before = g_step[pipe-1].region_after;
-        assign beyond_before = g_step[pipe-1].beyond_after;
       end
 
       sbm_admit_step #(
@@ -301,8 +295,6 @@ module sbm_admit_loop #(
           .pops_in          (pops_before),
           .taken_in         (taken_before),
           .added_in         (added_before),
-          .region_in        (region_before),
-          .beyond_in        (beyond_before),
           .spent_out        (spent_after),
           .port_change_out  (change_after),
           .elig_out         (elig_after),
@@ -313,8 +305,6 @@ module sbm_admit_loop #(
           .pops_out         (pops_after),
           .taken_out        (taken_after),
           .added_out        (added_after),
-          .region_out       (region_after),
-          .beyond_out       (beyond_after),
           .code             (code[pipe*CODE_W+:CODE_W]),
           .admitted         (admitted[pipe]),
           .claimed          (claimed[pipe]),
@@ -380,8 +370,31 @@ module sbm_admit_loop #(
   assign queue_elig_out = elig_final;
   assign port_len_out   = plen_after;
   assign window_pops    = g_step[PIPES-1].pops_after;
-  assign region_open    = g_step[PIPES-1].region_after;
-  assign region_cells   = g_step[PIPES-1].beyond_after;
+  // beyond cells of the cycle per queue, summed over the arrivals
+  reg [QUEUES-1:0] region_any;
+  reg [QUEUES*REGION_W-1:0] region_sum;
+
+  always @* begin : region_totals
+    integer queue;
+    integer arrival;
+    reg [BEYOND_W-1:0] cells;
+    region_any = {QUEUES{1'b0}};
+    region_sum = {QUEUES * REGION_W{1'b0}};
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      for (arrival = 0; arrival < PIPES; arrival = arrival + 1) begin
+        cells = beyond[(arrival*CLASSES+(queue%CLASSES))*BEYOND_W+:BEYOND_W];
+        if (victim_port[arrival*PORT_W+:PORT_W] == queue[QUEUE_W-1:CLASS_W] &&
+            cells != {BEYOND_W{1'b0}}) begin
+          region_any[queue] = 1'b1;
+          region_sum[queue*REGION_W+:REGION_W] = region_sum[queue*REGION_W+:REGION_W]
+              + {{(REGION_W - BEYOND_W) {1'b0}}, cells};
+        end
+      end
+    end
+  end
+
+  assign region_open  = region_any;
+  assign region_cells = region_sum;
 
   // carried values that the last arrival leaves unused
   wire unused_carried = ^{

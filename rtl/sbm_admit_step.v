@@ -29,8 +29,6 @@ module sbm_admit_step #(
     input wire [64*`SBM_WINDOW_COUNT_W-1:0] pops_in,
     input wire [       64*`SBM_DELTA_W-1:0] taken_in,
     input wire [       64*`SBM_DELTA_W-1:0] added_in,
-    input wire [                      63:0] region_in,
-    input wire [64*`SBM_REGION_CELLS_W-1:0] beyond_in,
 
     output reg [          `SBM_DELTA_W-1:0] spent_out,
     output reg [        8*`SBM_DELTA_W-1:0] port_change_out,
@@ -42,8 +40,6 @@ module sbm_admit_step #(
     output reg [64*`SBM_WINDOW_COUNT_W-1:0] pops_out,
     output reg [       64*`SBM_DELTA_W-1:0] taken_out,
     output reg [       64*`SBM_DELTA_W-1:0] added_out,
-    output reg [                      63:0] region_out,
-    output reg [64*`SBM_REGION_CELLS_W-1:0] beyond_out,
 
     output reg [       `SBM_VERDICT_W-1:0] code,
     output reg                             admitted,
@@ -71,7 +67,6 @@ module sbm_admit_step #(
   localparam SUM_W = `SBM_WINDOW_SUM_W;
   localparam NAMED_W = `SBM_NAMED_W;
   localparam BEYOND_W = `SBM_BEYOND_W;
-  localparam REGION_W = `SBM_REGION_CELLS_W;
   localparam TAKEN_W = `SBM_TAKEN_W;
   localparam DW = `SBM_DELTA_W;
   localparam PREFIX_BITS = (ENTRIES + 1) * SUM_W;
@@ -408,8 +403,6 @@ module sbm_admit_step #(
     pops_out = pops_in;
     taken_out = taken_in;
     added_out = added_in;
-    region_out = region_in;
-    beyond_out = beyond_in;
     admitted = 1'b0;
     claimed = 1'b0;
     victim_class = {CLASS_W{1'b0}};
@@ -464,12 +457,6 @@ module sbm_admit_step #(
             - {{(SUM_W - TAKEN_W) {1'b0}}, class_cells[class_index*TAKEN_W+:TAKEN_W]};
         pops_out[queue*COUNT_W+:COUNT_W] = pops_in[queue*COUNT_W+:COUNT_W]
             + class_named[class_index*NAMED_W+:NAMED_W];
-        if (class_beyond[class_index*BEYOND_W+:BEYOND_W] != {BEYOND_W{1'b0}}) begin
-          region_out[queue] = 1'b1;
-          beyond_out[queue*REGION_W+:REGION_W] = beyond_in[queue*REGION_W+:REGION_W]
-              + {{(REGION_W - BEYOND_W) {1'b0}}, class_beyond[class_index*BEYOND_W+:BEYOND_W]};
-        end
-
         named[class_index*NAMED_W+:NAMED_W] = class_named[class_index*NAMED_W+:NAMED_W];
         beyond[class_index*BEYOND_W+:BEYOND_W] = class_beyond[class_index*BEYOND_W+:BEYOND_W];
         taken[class_index*TAKEN_W+:TAKEN_W] = cells[TAKEN_W-1:0];
