@@ -420,18 +420,26 @@ The decision loop alone
 wrapper (``syn/sbm_admit_loop_timed.v``) that registers every input and
 output, with the constraints of ``syn/loop.sdc``. The loop is then timed from
 register to register, without the port budgets of the ``admit`` unit. It was
-run once after the previous full ``make synth`` run, with its settings, and
-not again with the run above, so the figures below are older than the tables
-above. The RTL of the loop has not changed since.
+last run after offers stopped depending on outstanding beyond-window claims,
+and the loop before that change was run again with the same settings for
+comparison. The tables above come from an earlier full run, before the
+change.
 
-=========================== ==================================================
-Figure                      Value
-=========================== ==================================================
-Worst setup slack           -10,071 ps, ``in_reg[6547]`` to ``out_reg[2260]``,
-                            242 levels
-Total negative slack        -33,167,906 ps
-Layout estimate             clock missed by 8,317 ps
-Cells                       603,445, of which 13,950 are the wrapper's registers
-Area                        69,095 um2
-Peak memory, run time       3,054 MB, 346 s
-=========================== ==================================================
+====================== ============================== ==============================
+Figure                 Present loop                   Loop before the change
+====================== ============================== ==============================
+Worst setup slack      -9,737 ps, ``in_reg[213]``     -10,071 ps, ``in_reg[6547]``
+                       to ``out_reg[2224]``,          to ``out_reg[2260]``,
+                       272 levels                     242 levels
+Total negative slack   -32,929,240 ps                 -33,167,906 ps
+Layout estimate        clock missed by 8,184 ps       clock missed by 8,317 ps
+Cells                  705,340, of which 14,014       603,445, of which 13,950
+                       are registers                  are registers
+Area                   82,804 um2                     69,095 um2
+====================== ============================== ==============================
+
+A version that summed the beyond cells of a queue from step to step, inside
+the chain of the four steps, missed by 541 ps more than the loop before the
+change (-10,612 ps, 263 levels). Summing them after the steps, from the
+claims' own outputs, gave the figures above. The area of the present loop is
+20 % above the earlier one, which was not examined further.
