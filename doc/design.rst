@@ -758,9 +758,10 @@ adds to it until it is used up.
 The credit of a straddler reported in cycle ``e`` is registered by occupancy
 in ``e + 1`` and added to the carry in ``e + 2``. The unlink of the walk can
 come as early as ``e``, so the dispatcher holds the walk's queue for two
-cycles after ``lm_walk_done`` (``SBM_WALK_HOLD``). The lane itself is free
-at once. The push-out checker holds every credit to arrive while its queue
-is walked or held.
+cycles after ``lm_walk_done`` (``SBM_WALK_HOLD``) when the walk's last packet
+left uncovered cells. Other walks give no credit and hold nothing. The lane
+itself is free at once. The push-out checker holds every credit to arrive
+while its queue is walked or held.
 
 Each lane keeps its own named and beyond counts, registers its event and
 report one cycle after its ``lm_evict_packet_valid`` and drives them on its

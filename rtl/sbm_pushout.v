@@ -217,16 +217,19 @@ module sbm_pushout #(
   // a lane is taken from the issue to its unlink
   wire [LANES-1:0] lane_used = command_reg | walking_reg;
 
-  // the queue of a finished walk stays held until its straddler credit is in
+  // the queue of a walk that ended on a straddler stays held until its credit is in
   reg [LANES*HOLD-1:0] hold_reg;
   reg [LANES*QW-1:0] hold_queue_reg;
+  reg [LANES-1:0] straddler_reg;
 
   always @(posedge clk) begin : walk_hold
     integer lane;
     if (!rst_n) hold_reg <= {(LANES * HOLD) {1'b0}};
     else begin
       for (lane = 0; lane < LANES; lane = lane + 1)
-      hold_reg[lane*HOLD+:HOLD] <= {hold_reg[lane*HOLD+:HOLD-1], lm_walk_done[lane]};
+      hold_reg[lane*HOLD+:HOLD] <= {
+        hold_reg[lane*HOLD+:HOLD-1], lm_walk_done[lane] && straddler_reg[lane]
+      };
     end
     for (lane = 0; lane < LANES; lane = lane + 1) begin
       if (lm_walk_done[lane]) hold_queue_reg[lane*QW+:QW] <= walk_queue_reg[lane*QW+:QW];
@@ -441,6 +444,20 @@ module sbm_pushout #(
       end else begin
         covered[i*BEYOND_W+:BEYOND_W] = (cells_wide < beyond_left) ? cells_wide : beyond_left;
         surplus[i*BEYOND_W+:BEYOND_W] = cells_wide - covered[i*BEYOND_W+:BEYOND_W];
+      end
+    end
+  end
+
+  // a beyond packet with uncovered cells, the last of its walk
+  always @(posedge clk) begin : straddler_seen
+    integer lane;
+    if (!rst_n) straddler_reg <= {LANES{1'b0}};
+    else begin
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (issue_lane[lane]) straddler_reg[lane] <= 1'b0;
+        else if (lm_evict_packet_valid[lane] && !named_packet[lane] &&
+                 surplus[lane*BEYOND_W+:BEYOND_W] != {BEYOND_W{1'b0}})
+          straddler_reg[lane] <= 1'b1;
       end
     end
   end
