@@ -377,16 +377,18 @@ task automatic dr17_case(int older);
   check(packets[late_drop].handshake_cycle <= packets[jumbo].handshake_cycle + 4,
         "dr-17: the later arrivals came too late to meet the region");
 
-  // S's 62 cells are not free before its report, so the later arrivals see the region
+  // S's 62 cells are not free before its report. The class 0 arrival to port 1 has no lower
+  // class to take, and class 0 of port 1 still offers its cells to the class 7 arrival, beyond
+  // the window again.
   expect_verdict(late_drop, DROP_POLICY, 0, 0);
-  expect_verdict(late_pushout, ADMIT_PUSHOUT, 1, 1);
+  expect_verdict(late_pushout, ADMIT_PUSHOUT, 1, 0);
   check(response == head_id, $sformatf("%s: the start returned packet %0d, expected %0d", name,
                                       response, head_id));
   if (older == 0)
     check(second == -1, $sformatf("%s: the start after H returned packet %0d, expected empty",
                                   name, second));
-  check(counts.beyond == 1 && counts.victim == 1 && counts.surplus == 1 && counts.drops == 1,
-        $sformatf("%s: beyond-window %0d, victim %0d, surplus eviction %0d, deviating drop %0d, expected one each",
+  check(counts.beyond == 2 && counts.victim == 0 && counts.surplus == 1 && counts.drops == 1,
+        $sformatf("%s: beyond-window %0d, victim %0d, surplus eviction %0d, deviating drop %0d, expected 2, 0, 1 and 1",
                   name, counts.beyond, counts.victim, counts.surplus, counts.drops));
   policy_inversion_line($sformatf("dr17_straddler_older_%0d", older), counts);
 endtask
