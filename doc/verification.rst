@@ -798,11 +798,9 @@ Run                            Result      Note
 ``claim_beyond_wrap_66000``    Passes      A is 66,003 commits older than the claim, whose
                                            16-bit numbers compare in order again. A's event
                                            came within 87 cycles of the claim's verdict.
-``offer_after_beyond_0`` to    Fail        The second arrival is dropped (``DROP_POLICY``),
-``offer_after_beyond_3``                   decided 0 to 3 cycles after the first, and 20
-                                           cells of queue 0 are evicted.
-``offer_after_beyond_higher``  Fails       The second arrival takes one packet of queue 1
-                                           (victim 0/1).
+``offer_after_beyond_0`` to    Pass        The second arrival, decided 0 to 3 cycles after
+``offer_after_beyond_3``,                  the first, pushes out one more packet of queue 0,
+``offer_after_beyond_higher``              also with packets in queue 1.
 ``target_stress_mix_short``    Fails       Priority inversions 1.31 % of 4,667 push-outs
                                            (61 of 12,287 evicted packets), against 0.5 %.
                                            Victim deviations 0, surplus evictions 6,

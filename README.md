@@ -153,7 +153,7 @@ machine's memory.
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
 | Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The stress mix gives 26.74 % at 65,536 cells and 1.31 % at 1,024 cells, and the older mix 1.10 % at 1,024 cells (target 0.5 %). `target_stress_mix_short` and `target_inversions_short` fail and are listed in `dv/tests/known_issues.tsv`. In both short runs every push-out takes the victim port and class of exact LQD, so their inversions are evictions that a straddler's uncovered cells, free at once in exact LQD, would have avoided. At full size 6.37 % of push-outs also take another victim port or class. In `target_ingress_full` 56.0 % of push-outs take another victim class. The windows limit what a class offers, which the present specification allows and the requirements' policy does not. |
-| Policy drops under push-out load | In `target_ingress_full` every one of the 831,966 policy drops is an arrival that the exact policy would have admitted by push-out. A claim beyond a queue's window holds the later claims of that queue until its report, and the decisions drop what they cannot name (R-3). The tests `offer_after_beyond_0` to `offer_after_beyond_3` and `offer_after_beyond_higher` show it at the ports: a one-cell arrival decided 0 to 3 cycles after a claim beyond the window of queue 0, which still holds 180 eligible cells, is dropped or takes a packet of queue 1, where the requirements' policy takes one more packet of queue 0. They fail and are listed in `dv/tests/known_issues.tsv`. |
+| Policy drops under push-out load | In `target_ingress_full` every one of the 831,966 policy drops is an arrival that the exact policy would have admitted by push-out. A claim beyond a queue's window holds the later claims of that queue until its report, and the decisions drop what they cannot name (R-3). |
 | Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. `claim_beyond_wrap_33000` reaches this: a claim beyond the window that only a packet 33,001 commits older can cover walks past the head of its queue (the checker assertion `a_search_finds`) and never ends, so the run fails on the watchdog and is listed in `dv/tests/known_issues.tsv`. At 66,000 commits, where the 16-bit numbers compare in order again, `claim_beyond_wrap_66000` passes. A change that counts the packets spliced after the claim instead failed the link memory's unit testbench with four lanes and was not kept. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
