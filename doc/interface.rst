@@ -415,13 +415,13 @@ Inversions and beyond-window decisions
 For every arrival with ``vis < n`` the testbench also decides the arrival by
 exact priority-aware LQD on the same state. Exact LQD sees every eligible
 packet of a queue. Its victim port is chosen as in step 4 and its allowed
-classes as in step 5, and each allowed class offers as in step 6 without the
-window limit. It takes whole packets from the tail of the lowest allowed class
-with an offer, newest first, and moves to the next class only when that offer
-is used up. The surplus of its claim is free at once. Its state differs from
-``S`` only by the uncovered cells of straddlers whose reports have not yet
-entered the state. These cells are free in it and are no longer part of
-``len``, ``elig`` or ``plen``. When an exact decision uses more free cells than
+classes as in step 5, and each allowed class offers as in step 6. It takes
+whole packets from the tail of the lowest allowed class with an offer, newest
+first, and moves to the next class only when that offer is used up. The
+surplus of its claim is free at once. Its state differs from ``S`` only by the
+uncovered cells of straddlers whose reports have not yet entered the state and
+that no later claim has taken as credit. These cells are free in it and are no
+longer part of ``len``, ``elig`` or ``plen``. When an exact decision uses more free cells than
 the verdict did, the difference is taken from these cells, so later exact
 decisions no longer see it.
 
