@@ -801,12 +801,9 @@ Run                            Result      Note
 ``offer_after_beyond_0`` to    Pass        The second arrival, decided 0 to 3 cycles after
 ``offer_after_beyond_3``,                  the first, pushes out one more packet of queue 0,
 ``offer_after_beyond_higher``              also with packets in queue 1.
-``target_stress_mix_short``    Fails       Priority inversions 1.31 % of 4,667 push-outs
-                                           (61 of 12,287 evicted packets), against 0.5 %.
-                                           Victim deviations 0, surplus evictions 6,
-                                           deviating drops 497.
-``target_inversions_short``    Fails       Priority inversions 1.10 % of 545 push-outs (6
-                                           of 1,494 evicted packets), against 0.5 %.
+``target_stress_mix_short``    Passes      Priority inversions 0.44 % of 3,877 push-outs
+                                           (17 of 10,656 evicted packets), against 0.5 %.
+``target_inversions_short``    Passes      No priority inversion in 607 push-outs.
 ``reset_one_cycle``            Fails       Seeds 1 to 3, with 0 to 25 cells free and 2 to
                                            22 claimed packets unevicted at the resets. The
                                            scoreboard and the model pass. The readies are

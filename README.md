@@ -110,10 +110,10 @@ installs missing packages and calls the test command.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Verdict latency | exactly 4 cycles on each of 25,812 verdicts (limit 8) | `make test` (`target_stress_mix_short`), and asserted in every run |
-| Priority inversions, three-class stress mix | 1.31 % of 4,667 push-outs (61 of 12,287 evicted packets that exact LQD would not evict) over 100,000 cycles at 1,024 cells, 94.4 % of arrivals meeting a full buffer (target 0.5 %, missed). Policy drops that exact LQD admits or pushes out 10.65 % of push-outs | `make test` (`target_stress_mix_short`, a listed known failure) |
-| Priority inversions, stress mix at full size | 26.74 % of 26,108 push-outs (6,980 of 83,445 evicted packets that exact LQD would not evict) over 1,000,000 cycles at 65,536 cells, 72.3 % of arrivals meeting a full buffer (target 0.5 %, missed). Victim deviations 6.37 %, surplus evictions 6.56 % and deviating drops 5.86 % of push-outs, one run | `make targets` (`target_stress_mix_full`) |
-| Priority inversions, older three-class mix | 1.10 % of 545 push-outs (6 of 1,494 evicted packets) over 20,000 cycles at 1,024 cells, beyond-window decisions 0.55 % (target 0.5 %, missed) | `make test` (`target_inversions_short`, a listed known failure) |
+| Verdict latency | exactly 4 cycles on each of 21,056 verdicts (limit 8) | `make test` (`target_stress_mix_short`), and asserted in every run |
+| Priority inversions, three-class stress mix | 0.44 % of 3,877 push-outs (17 of 10,656 evicted packets that exact LQD would not evict) over 100,000 cycles at 1,024 cells, 91.7 % of arrivals meeting a full buffer (target 0.5 %). Policy drops that exact LQD admits or pushes out 0.10 % of push-outs | `make test` (`target_stress_mix_short`) |
+| Priority inversions, stress mix at full size | 16.77 % of 28,156 push-outs (4,722 of 83,305 evicted packets that exact LQD would not evict) over 1,000,000 cycles at 65,536 cells, 72.9 % of arrivals meeting a full buffer (target 0.5 %, missed). No victim deviation, surplus evictions 10.75 % and deviating drops 2.93 % of push-outs, one run | `make targets` (`target_stress_mix_full`) |
+| Priority inversions, older three-class mix | 0.00 % of 607 push-outs (none of 1,556 evicted packets) over 20,000 cycles at 1,024 cells (target 0.5 %) | `make test` (`target_inversions_short`) |
 | Ingress ready, 129-byte push-out load | 23.04 % of 8,000 cycles at 1,024 cells, 74.8 % of arrivals pushing out (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
 | Ingress ready, full size and length | 39.79 % of 1,000,000 cycles at 65,536 cells, 47.7 % of arrivals pushing out and the rest dropped by the policy, 1.12 decisions per cycle (target 99.9 %); 39.10 % before unlinks were applied several a cycle, 7.03 % on the single-walk design | `make targets` (`target_ingress_full`) |
 | Ingress ready, 64-byte line rate | 20.10 % of cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
@@ -152,7 +152,7 @@ machine's memory.
 | Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64` and `reset_lanes` fail and are listed in `dv/tests/known_issues.tsv`. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
-| Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The stress mix gives 26.74 % at 65,536 cells and 1.31 % at 1,024 cells, and the older mix 1.10 % at 1,024 cells (target 0.5 %). `target_stress_mix_short` and `target_inversions_short` fail and are listed in `dv/tests/known_issues.tsv`. In both short runs every push-out takes the victim port and class of exact LQD, so their inversions are evictions that a straddler's uncovered cells, free at once in exact LQD, would have avoided. At full size 6.37 % of push-outs also take another victim port or class. In `target_ingress_full` 56.0 % of push-outs take another victim class. The windows limit what a class offers, which the present specification allows and the requirements' policy does not. |
+| Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The stress mix gives 16.77 % at 65,536 cells (target 0.5 %), and 0.44 % at 1,024 cells. Every push-out takes the victim port and class of exact LQD, so the inversions are evictions that a straddler's uncovered cells, free at once in exact LQD and held by the block until the straddler's report, would have avoided. |
 | Policy drops under push-out load | In `target_ingress_full` every one of the 831,966 policy drops is an arrival that the exact policy would have admitted by push-out. A claim beyond a queue's window holds the later claims of that queue until its report, and the decisions drop what they cannot name (R-3). |
 | Beyond-only search by commit number | A claim with beyond cells only passes over the packets committed after it by a 16-bit comparison of commit numbers, which is wrong for a packet more than 32,768 commits older than the claim. `claim_beyond_wrap_33000` reaches this: a claim beyond the window that only a packet 33,001 commits older can cover walks past the head of its queue (the checker assertion `a_search_finds`) and never ends, so the run fails on the watchdog and is listed in `dv/tests/known_issues.tsv`. At 66,000 commits, where the 16-bit numbers compare in order again, `claim_beyond_wrap_66000` passes. A change that counts the packets spliced after the claim instead failed the link memory's unit testbench with four lanes and was not kept. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
