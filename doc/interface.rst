@@ -239,17 +239,22 @@ The policy is defined on the following state.
 * ``F``, the free count: cells that are free and not promised to an admitted
   packet.
 * For each queue ``q``, its length ``len(q)``: cells of the packets admitted
-  to ``q`` (in flight or committed) that are neither started nor claimed.
+  to ``q`` (in flight or committed), less the cells of started packets and
+  the cells taken by claims.
 * For each queue, its eligible cells ``elig(q)``: cells of the committed
-  packets of ``q`` that are part of the state and are neither started nor
-  claimed. A packet with at least one such cell is an eligible packet, and
-  the eligible packets of a queue are kept in commit order. ``elig(q)`` never
+  packets of ``q`` that are part of the state, less the cells of started
+  packets and the cells taken by claims. An *eligible packet* is a committed
+  packet of ``q`` that is neither named, started nor evicted, and the
+  eligible packets of a queue are kept in commit order. A beyond-window claim
+  holds a cell count, not particular cells. The packets it will evict are
+  known only at its events, and every packet that the claims on ``q`` do not
+  evict once their targets are covered stays eligible. ``elig(q)`` never
   exceeds ``len(q)``.
 * For each queue, its tracked list ``T(q)`` and window ``W(q)`` (below), and
   ``O(q)``, the eligible cells outside the window, which is ``elig(q)`` less
   the cells of the window's packets.
 * For each queue, its outstanding beyond-window cells ``X(q)``, summed over
-  all claims on ``q``, and, while ``X(q) > 0``, ``cells_below(q)`` (see
+  all claims on ``q``, and its region entries with ``cells_below(q)`` (see
   Claimed region).
 * For each queue, ``commit_seq(q)``, the number of packets committed to ``q``
   since reset, modulo 2^16.
@@ -324,8 +329,8 @@ For an arrival of ``n`` cells to queue ``a`` on port ``pa`` with class
    b. If ``d`` is still not covered and the class has taken less than
       ``offer(c)``, the window is empty. The class then takes
       ``x = min(rest, offer(c) - taken)`` beyond-window cells, where ``rest``
-      is the uncovered part of ``d``. ``X(q)`` rises by ``x`` and
-      ``cells_below(q)`` is set (see Claimed region).
+      is the uncovered part of ``d``. ``X(q)`` rises by ``x`` and the claim
+      enters the region entries of ``q`` (see Claimed region).
 
    ``len(q)``, ``elig(q)`` and ``plen(v)`` fall by the class's take. The
    surplus is the total take less ``d``, 0 to 71 cells, because only the last
@@ -343,34 +348,51 @@ Claimed region
 The cells that step 8b takes from a queue form its claimed region, which
 exists while ``X(q) > 0``. Any number of claims on ``q`` may be outstanding at
 once. Each takes the top ``x`` cells outside the window at its decision, so
-its cells may lie above those of earlier claims or reach below them.
-``cells_below(q)`` is a count, kept by the rules below, that never exceeds
-the eligible cells lying under every packet that an outstanding claim on
-``q`` evicts, and the start rule (see Dequeue) compares against it. After step 8b
-the window of ``q`` stays empty for the rest of the decision cycle, so
-``elig(q)`` then holds only cells outside the window. The count is kept as
-follows.
+its cells may lie above those of earlier claims or reach below them. After
+step 8b the window of ``q`` stays empty for the rest of the decision cycle,
+so ``elig(q)`` then holds only cells outside the window.
 
-* A claim that takes beyond-window cells from ``q`` while ``X(q)`` is 0 sets
-  ``cells_below(q)`` to ``elig(q)`` after the claim.
-* A claim that takes beyond-window cells from ``q`` while ``X(q) > 0`` sets
-  ``cells_below(q)`` to the smaller of its value and ``elig(q)`` after the
-  claim.
-* A start lowers it by the cells of the started packet.
-* A straddler's surplus lowers it by the surplus, to no less than 0 (see
-  Evictions).
+The region is kept as a list of at most ``REGION_ENTRIES`` = 4 entries in
+decision order, oldest first. Each entry stands for one or more claims and
+holds two numbers: the beyond cells that its claims still owe and a count of
+eligible cells under them. The counts never fall from the oldest entry to the
+newest, and ``cells_below(q)`` is the count of the oldest entry (0 without
+entries). The start rule (see Dequeue) compares against it. The entries
+change as follows, in this order within a decision cycle.
 
+* A start lowers every count by the cells of the started packet.
+* A claim that takes ``x`` beyond-window cells from ``q`` has the count
+  ``b``, which is ``elig(q)`` after the claim. Every entry whose count is at
+  least ``b`` is merged with the claim into one newest entry, which owes the
+  sum of their cells and ``x`` and has the count ``b``. When the list holds
+  four entries whose counts are all below ``b``, the claim joins the newest
+  entry instead. That entry then owes ``x`` more and keeps its count.
+* The covers and credits that enter the state (see Evictions) are paid from
+  the oldest entry on, each entry taking at most what it owes.
+* A straddler's surplus lowers every count by the surplus, to no less than 0.
+* Entries that owe nothing leave the list.
+
+Two claims on ``q`` in one decision cycle always end in one entry, because
+``elig(q)`` only falls between them. The sum of what the entries owe is
+``X(q)``, so the list is empty exactly when the region ends.
+
+The counts hold the following invariant. For every packet ``P`` that an
+outstanding claim on ``q`` evicts for its target, ``cells_below(q) <
+cells(P) + e``, where ``e`` is the number of eligible cells lying under
+``P``. The claims of one queue are served in decision order, so the claims
+that a merge puts under a smaller count are paid no later than the claim that
+brought it, and the merged entry leaves only when all of them are paid.
 Packets that leave the window while the region exists land above the claimed
-cells, so they add to ``O(q)`` and not to ``cells_below(q)``. The region ends
-when ``X(q)`` returns to 0, and ``cells_below(q)`` has no meaning until the
-next claim.
+cells, so they add to ``O(q)`` and not to any count. The join of a full list
+only delays starts, because the joined entry leaves once its claims are paid
+and later claims then find room.
 
 Evictions
 ~~~~~~~~~
 
 Claims of one queue are served one at a time in decision order, so every
-event of a packet of ``q`` evicted for a claim comes before every event of a
-packet of ``q`` evicted for a later claim. A claim ``C`` on queue ``q`` made
+event of a packet of ``q`` evicted for a claim comes in an earlier cycle than
+every event of a packet of ``q`` evicted for a later claim. A claim ``C`` on queue ``q`` made
 in decision cycle ``X`` records ``S_C``, the number of packets committed to
 ``q`` that are part of ``S(X-1)`` (commits seen at the ports up to cycle
 ``X-2``), modulo 2^16.
@@ -417,8 +439,10 @@ decision cycle ``e + 1``. The straddler's credit is ``k = min(s, Xl)``. It is
 handed to those claims in decision order, each taking at most its own
 outstanding beyond cells, and ``X(q)`` falls by ``k`` in ``S(e+1)``. The rest,
 ``u = s - k``, is surplus. In ``S(e+1)`` ``len(q)``, ``elig(q)`` and ``plen``
-fall by ``u``, ``cells_below(q)`` falls by ``u`` to no less than 0, and ``F``
-rises by ``u``. The region ends when ``X(q)`` reaches 0. A started packet is
+fall by ``u``, every count of the region entries falls by ``u`` to no less
+than 0, and ``F`` rises by ``u``. The covers and the credit are paid from the
+region entries of ``q`` as given under Claimed region. The region ends when
+``X(q)`` reaches 0. A started packet is
 never evicted, and an evicted packet never starts.
 
 Same-cycle meetings
@@ -460,7 +484,10 @@ decisions no longer see it.
 
 A *priority inversion* is a packet that a push-out verdict names or covers
 beyond a window, the straddler included, and that exact LQD would not evict
-in that decision. When exact LQD admits the arrival into free cells or drops
+in that decision. The packets that a verdict covers beyond a window are those
+of the eviction events of its claim on each queue, after the credit that the
+claim received. A claim whose target the credit covers entirely covers no
+packet. When exact LQD admits the arrival into free cells or drops
 it, every packet of the push-out is an inversion. The inversion figure is the
 number of inversions divided by the number of ``ADMIT_PUSHOUT`` verdicts, and
 the priority-inversion target applies to it. A *beyond-window decision* is a
@@ -511,14 +538,16 @@ given out on ``m_wr``. Every beat carries the packet's byte length in
 ``m_deq_first`` and ``m_deq_last`` high and the cell and length zero.
 
 The oldest eligible packet of queue ``q``, of ``c`` cells, may start when
-``elig(q) > 0`` and, while ``X(q) > 0``, ``c <= cells_below(q)``. Here named
-packets are not eligible, and every other committed packet of ``q`` that is
-neither started nor evicted is. While ``X(q) > 0``, a packet that an
-outstanding claim evicts for its target, the straddler included, never meets
-the second condition, so once such a packet is the oldest eligible one its
-queue starts nothing until the region ends.
+``elig(q) > 0`` and, while ``X(q) > 0``, ``c <= cells_below(q)``. While
+``X(q) > 0``, a packet that an outstanding claim evicts for its target, the
+straddler included, never meets the second condition. Once such a packet is
+the oldest eligible one its queue starts nothing until it is evicted. A
+packet that no outstanding claim evicts can start once the entries whose
+counts are too small for it have left the list, and each entry leaves when
+the claims it stands for are paid, whatever claims follow.
+
 A start removes the packet. ``len(q)``, ``elig(q)`` and ``plen`` fall by
-``c``, ``cells_below(q)`` falls by ``c`` while a region exists, and the
+``c``, every count of the region entries falls by ``c``, and the
 packet's tracked entry, if it has one, leaves ``T(q)``. Nothing else
 changes.
 
