@@ -220,6 +220,60 @@ static int min_int(int a, int b) { return a < b ? a : b; }
 
 static int max_int(int a, int b) { return a > b ? a : b; }
 
+/*
+  A claim merges every entry whose count is not below its own: those claims
+  are served before it, so its count decides the start rule until it is paid.
+  The counts therefore rise from the oldest entry, which holds the smallest.
+  A claim that finds four smaller entries joins the newest one.
+*/
+static void region_front(struct sbm_decide_queue *queue) {
+  while (queue->region_count > 0 && queue->region_owed[0] == 0) {
+    memmove(&queue->region_owed[0], &queue->region_owed[1], sizeof(int) * (size_t)(queue->region_count - 1));
+    memmove(&queue->region_below[0], &queue->region_below[1], sizeof(int) * (size_t)(queue->region_count - 1));
+    queue->region_count--;
+  }
+  queue->cells_below = queue->region_count > 0 ? queue->region_below[0] : 0;
+}
+
+void sbm_model_region_claim(struct sbm_decide_queue *queue, int cells, int below) {
+  int kept = 0;
+  int merged = cells;
+  int entry;
+  while (kept < queue->region_count && queue->region_below[kept] < below) kept++;
+  if (kept == SBM_MODEL_REGION_ENTRIES) {
+    queue->region_owed[kept - 1] += cells;
+  } else {
+    for (entry = kept; entry < queue->region_count; entry++) merged += queue->region_owed[entry];
+    queue->region_owed[kept] = merged;
+    queue->region_below[kept] = below;
+    queue->region_count = kept + 1;
+  }
+  region_front(queue);
+}
+
+void sbm_model_region_start(struct sbm_decide_queue *queue, int cells) {
+  int entry;
+  for (entry = 0; entry < queue->region_count; entry++) queue->region_below[entry] -= cells;
+  region_front(queue);
+}
+
+void sbm_model_region_pay(struct sbm_decide_queue *queue, int cells) {
+  int entry;
+  for (entry = 0; entry < queue->region_count && cells > 0; entry++) {
+    int part = min_int(queue->region_owed[entry], cells);
+    queue->region_owed[entry] -= part;
+    cells -= part;
+  }
+  region_front(queue);
+}
+
+void sbm_model_region_surplus(struct sbm_decide_queue *queue, int cells) {
+  int entry;
+  for (entry = 0; entry < queue->region_count; entry++)
+    queue->region_below[entry] = max_int(0, queue->region_below[entry] - cells);
+  region_front(queue);
+}
+
 static void *grow(void *buffer, int *capacity, int minimum, size_t size) {
   int next = *capacity ? *capacity : 64;
   while (next < minimum) next *= 2;
@@ -422,7 +476,6 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
   for (c = 0; c < CLASSES && rest > 0; c++) {
     struct sbm_decide_queue *queue = &state->queue[victim * CLASSES + c];
     struct sbm_decide_claim *claim = &result->claim[c];
-    int region_open = queue->beyond > 0;
     if (!(allowed >> c & 1)) continue;
     while (rest > 0 && claim->taken < offer[c] && queue->window_count > 0) {
       const struct sbm_decide_packet *top = &queue->window[--queue->window_count];
@@ -444,8 +497,7 @@ static int decide_core(struct sbm_decide_state *state, const struct sbm_decide_a
     claim->seq = queue->commit_seq;
     queue->len -= claim->taken;
     queue->elig -= claim->taken;
-    if (claim->beyond > 0)
-      queue->cells_below = region_open ? min_int(queue->cells_below, queue->elig) : queue->elig;
+    if (claim->beyond > 0) sbm_model_region_claim(queue, claim->beyond, queue->elig);
     taken_total += claim->taken;
     if (result->victim_class == NONE) result->victim_class = c;
   }
@@ -741,7 +793,7 @@ static void start_apply(int cycle, int port, const struct port_state *state) {
     struct packet *packet = &model->packets[expected];
     counts->len -= packet->cells;
     counts->elig -= packet->cells;
-    if (counts->beyond > 0) counts->cells_below -= packet->cells;
+    if (counts->beyond > 0) sbm_model_region_start(counts, packet->cells);
     if (packet->in_track && track_remove_bottom(queue, expected))
       fail(cycle, "model: started packet %d is tracked but not the bottom entry", packet->id);
     if (window_load(queue, 0))
@@ -1124,6 +1176,7 @@ static void report_apply(int cycle, int index) {
     return;
   }
   queue->beyond -= packet->covered + credited;
+  sbm_model_region_pay(queue, packet->covered + credited);
   if (uncovered > 0) {
     int *straddlers = model->straddlers[packet->queue];
     int *count = &model->straddler_count[packet->queue];
@@ -1138,10 +1191,11 @@ static void report_apply(int cycle, int index) {
     if (model->pending_spent > model->pending_surplus) model->pending_spent = model->pending_surplus;
     queue->len -= surplus;
     queue->elig -= surplus;
-    queue->cells_below = max_int(0, queue->cells_below - surplus);
+    sbm_model_region_surplus(queue, surplus);
     model->state.free_cells += surplus;
   }
-  if (queue->beyond == 0) queue->cells_below = 0;
+  if (queue->beyond == 0 && queue->region_count != 0)
+    fail(cycle, "model: queue %d region entries left with nothing outstanding", packet->queue);
   list_remove(index);
   packet_remove(index);
 }

@@ -9,6 +9,7 @@ extern "C" {
 #define SBM_MODEL_CLASSES 8
 #define SBM_MODEL_QUEUES 64
 #define SBM_MODEL_WINDOW_PACKETS 16
+#define SBM_MODEL_REGION_ENTRIES 4
 #define SBM_MODEL_WINDOW_TRACK 32
 
 /* configuration, and reset (rst_n sampled low), which forgets every packet,
@@ -133,10 +134,22 @@ struct sbm_decide_queue {
   int window_count;
   struct sbm_decide_packet window[SBM_MODEL_WINDOW_PACKETS];
   int beyond;             /* X(q), outstanding beyond-window cells */
-  int cells_below;        /* used only while beyond > 0 */
+  int cells_below;        /* the oldest entry's count, used only while beyond > 0 */
+  /* claim groups of the region, oldest first: the cells they still owe
+     and the eligible cells under them */
+  int region_count;
+  int region_owed[SBM_MODEL_REGION_ENTRIES];
+  int region_below[SBM_MODEL_REGION_ENTRIES];
   int commit_seq;         /* packets committed to q in S(X-1), mod 2^16 */
   int lag_len;            /* len(q) in S(X-4), for U and own */
 };
+
+/* region entries of a queue: a claim of beyond cells with the eligible
+   cells left under it, a start, covers and credits paid, a surplus */
+void sbm_model_region_claim(struct sbm_decide_queue *queue, int cells, int below);
+void sbm_model_region_start(struct sbm_decide_queue *queue, int cells);
+void sbm_model_region_pay(struct sbm_decide_queue *queue, int cells);
+void sbm_model_region_surplus(struct sbm_decide_queue *queue, int cells);
 
 struct sbm_decide_state {
   int pushout;            /* 1 SBM-PO, 0 SBM-DT */

@@ -194,6 +194,40 @@ static void test_decide(void) {
   expect_value(result.claim[0].beyond, 0, "decide: no beyond cells when the window covers");
   expect_value(result.next.queue[8].cells_below, 20, "decide: cells below unchanged");
 
+  /* A4, B4, C4: C taken beyond, A and B started, 40 one-cell packets above,
+     a second claim takes D24 under the named D25..D40, then C is evicted */
+  {
+    struct sbm_decide_queue queue;
+    memset(&queue, 0, sizeof queue);
+    sbm_model_region_claim(&queue, 4, 8);
+    sbm_model_region_start(&queue, 4);
+    sbm_model_region_start(&queue, 4);
+    expect_value(queue.cells_below, 0, "region: A and B started");
+    sbm_model_region_claim(&queue, 1, 23);
+    expect_value(queue.region_count, 2, "region: a claim with more cells under it adds an entry");
+    expect_value(queue.cells_below, 0, "region: the oldest entry decides");
+    sbm_model_region_pay(&queue, 4);
+    expect_value(queue.region_count, 1, "region: the paid entry leaves");
+    expect_value(queue.cells_below, 23, "region: D1..D23 lie under the second claim");
+    sbm_model_region_claim(&queue, 2, 20);
+    expect_value(queue.region_count, 1, "region: a claim with fewer cells under it merges the entry");
+    expect_value(queue.region_owed[0], 3, "region: merged entry owes both claims' cells");
+    expect_value(queue.cells_below, 20, "region: merged count");
+    sbm_model_region_claim(&queue, 1, 30);
+    sbm_model_region_claim(&queue, 1, 31);
+    sbm_model_region_claim(&queue, 1, 32);
+    sbm_model_region_claim(&queue, 1, 33);
+    expect_value(queue.region_count, 4, "region: four entries at most");
+    expect_value(queue.region_owed[3], 2, "region: a fifth group joins the newest");
+    expect_value(queue.region_below[3], 32, "region: the newest keeps its smaller count");
+    sbm_model_region_surplus(&queue, 25);
+    expect_value(queue.cells_below, 0, "region: surplus lowers every count to no less than 0");
+    expect_value(queue.region_below[1], 5, "region: surplus lowers the later counts");
+    sbm_model_region_pay(&queue, 6);
+    expect_value(queue.region_count, 1, "region: payments go oldest first");
+    expect_value(queue.region_owed[0], 1, "region: the rest stays on the newest");
+  }
+
   /* reservation, U and own from the lagged lengths */
   memset(&state, 0, sizeof state);
   state.pushout = 1;
@@ -1157,11 +1191,11 @@ static void sim_report(int id) {
     surplus -= give;
   }
   queue->beyond -= packets[id].covered + uncovered - surplus;
+  sbm_model_region_pay(queue, packets[id].covered + uncovered - surplus);
   queue->len -= surplus;
   queue->elig -= surplus;
-  queue->cells_below = queue->cells_below > surplus ? queue->cells_below - surplus : 0;
+  sbm_model_region_surplus(queue, surplus);
   sim.state.free_cells += surplus;
-  if (queue->beyond == 0) queue->cells_below = 0;
   sim.busy[q]--;
   list_drop(q, id);
 }
@@ -1225,8 +1259,7 @@ static void sim_starts(int cycle) {
     sim.beats_left[port] = packets[head].cells;
     counts->len -= packets[head].cells;
     counts->elig -= packets[head].cells;
-    if (counts->beyond > 0) counts->cells_below -= packets[head].cells;
-    if (counts->cells_below < 0) counts->cells_below = 0;
+    if (counts->beyond > 0) sbm_model_region_start(counts, packets[head].cells);
     if (packets[head].in_track) {
       if (sim.track_id[queue][0] != head) {
         printf("sim: started packet %d is not the bottom tracked entry\n", head);
