@@ -298,7 +298,7 @@ seen on ``tr_append_*`` in ``X - 1`` and the beyond reports of ``X - 1``. The
 loop's outputs already hold the claims and starts of ``X``. Per queue it keeps
 a tracked list of up to 32 packets ``{first cell, cells}``, newest first,
 whose top 16 entries are the window, the beyond cells not yet covered
-``X(q)``, the cells below the claimed region and ``commit_seq``. The pops of
+``X(q)``, four region entries and ``commit_seq``. The pops of
 the cycle and the commits are applied as one shift of the list, with the
 commits then placed on top in pipe order, and a thirty-third entry leaves
 the bottom. Because the window is read from the top of the list every cycle,
@@ -310,16 +310,24 @@ cell sum with one subtract, and the head is tracked exactly when ``elig(q)``
 equals that sum.
 
 ``X(q)`` is held at full count width, because any number of claims on a
-queue may be outstanding. The loop's beyond cells of the cycle add to it. A
-claim on a queue whose ``X(q)`` was 0 sets the cells below to ``elig`` after
-the decisions of the cycle, and a claim on a queue with ``X(q) > 0`` takes
-the smaller of the two, after the cycle's start. A beyond report lowers
+queue may be outstanding. The loop's beyond cells of the cycle add to it.
+Each region entry holds the cells its claims still owe and the eligible
+cells under them, and the oldest entry's count is registered for the start
+grants. The cycle's claims on a queue form one group with the count
+``elig`` after the cycle's decisions. After the start has lowered every
+count, the group merges every entry whose count is not below its own into a
+new newest entry, found by a four-way compare and one sum, or joins the
+newest entry when all four hold smaller counts. Covers and credits are then
+paid from the oldest entry, the surplus lowers every count, and paid entries
+shift out. A single count that only fell while the region lasted would hold
+a queue empty for as long as new claims kept the region open, even with no
+claim under its head. A beyond report lowers
 ``X(q)`` by its covered cells. Its uncovered cells ``s`` then go first to the
 later claims on the queue, whose outstanding cells are ``X(q)`` less that
 cover plus the cycle's new beyond cells, since the straddler is the last
 packet of its walk and the walks of a queue run one at a time. The credit
 ``min(s, later)`` also lowers ``X(q)``, and only the rest lowers ``len``,
-``elig``, ``plen`` and the cells below. Each lane's credit is registered to
+``elig``, ``plen`` and the counts. Each lane's credit is registered to
 the push-out engine, and their sum goes to admission for ``F``.
 
 The tracked list with its running totals costs about 48,000 registers and
@@ -335,7 +343,7 @@ falls back to beyond-window claims.
 A start request of port ``j`` for class ``c`` names queue ``q = 8j + c`` and is
 decided on the registered state. It is answered empty when ``elig(q)`` is
 zero, or when a region is open and the shown head packet has more cells than
-lie below it. Otherwise it is granted when ``lm_head_valid[q]`` is set and
+the oldest region entry's count. Otherwise it is granted when ``lm_head_valid[q]`` is set and
 the head is not a named packet, and in every other case the request waits.
 A request also waits in the cycle in which a straddler's report on its queue
 is registered (see Start bound).

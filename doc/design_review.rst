@@ -8,7 +8,7 @@ the review of the decision-path revision added DR-11 to DR-15, the review of
 the committed-prefix revision added DR-16 to DR-20, the review of the
 rule that makes that revision concrete (doc/decision_loop.rst) added CP-1 to
 CP-8, and the review of offers that outstanding beyond-window claims no longer
-limit added OC-1 to OC-5. Each row
+limit added OC-1 to OC-8. Each row
 gives the failing case, its severity, the fix (or the reason there is
 none) and the test or run that covers it. Tests are top-level runs named as in
 ``dv/tests/list.tsv`` unless a unit testbench is named.
@@ -429,8 +429,8 @@ at once.
        and reach another state.
      - medium
      - Claims of one queue are served one at a time in decision order, so
-       every event of a claim on the queue comes before every event of a
-       later claim on it, and the credit follows the same order. The
+       every event of a claim on the queue comes in an earlier cycle than
+       every event of a later claim on it, and the credit follows the same order. The
        specification states both.
      - push-out checker (``a_claim_order``), ``claims_order_mixed``, unit
        ``tb_decision``
@@ -464,3 +464,44 @@ at once.
      - The start waits that cycle and is answered from the counts of the
        next, which no longer hold the straddler.
      - unit ``tb_admit`` (``test_straddler_start``)
+   * - OC-6
+     - A queue holds A4, B4 and C4 outside its window. C1 takes 4 beyond
+       cells (C), so the cells below are 8. Forty one-cell packets D1 to D40
+       commit, A and B start and the count falls to 0. Before C1 is served,
+       C2 names D25 to D40 and takes D24 beyond the window. One count that
+       only takes the smaller value stays 0 after C1 is served, so D1, which
+       no claim evicts, is answered empty. Under steady push-out from the
+       queue every new claim comes before the region ends and the queue
+       never starts a packet.
+     - high
+     - Four region entries per queue in decision order, each with the cells
+       its claims owe and its own count. A claim merges the entries whose
+       counts are not below its own and an entry leaves when its claims are
+       paid, so C1's entry leaves at its event and D1 starts against C2's
+       count of 23. A fifth group joins the newest entry and only delays
+       starts.
+     - unit ``tb_decision`` (random, every start against the C rules),
+       model test (``region:`` cases)
+   * - OC-7
+     - The state defined eligible cells and packets as neither started nor
+       claimed, but a beyond claim holds a count and the start rule lets
+       any packet that no claim names or evicts start. The invariant of the
+       cells below was written over the eligible cells under a straddler,
+       which is false at once (A4, B4, C4 with a 6-cell claim leaves 6 below
+       and 4 under B).
+     - medium
+     - The state takes the definition of the dequeue section, and the
+       invariant reads ``cells_below(q) < cells(P) + e`` for every packet
+       ``P`` that an outstanding claim evicts, with ``e`` the eligible cells
+       under ``P``.
+     - The specification.
+   * - OC-8
+     - Z4, A2, B4, C4 and ``F = 0``. C1 takes 6 beyond cells with straddler
+       B, and C2 takes 4 before B's report. Read at C2's decision, its top
+       four eligible cells are two of B and A, so B counts as an inversion.
+       Read by its events, C2's target after credit is 2 and it evicts A
+       alone, as exact LQD does.
+     - medium
+     - The packets a verdict covers beyond a window are those of its
+       claim's eviction events on each queue, after credit.
+     - ``target_inversions_short``, ``target_stress_mix_short``

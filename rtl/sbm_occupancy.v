@@ -97,6 +97,8 @@ module sbm_occupancy #(
 
   // decision cycles with named packets tracked apart per queue
   localparam BATCHES = 4;
+  localparam REGION_ENTRIES = 4;
+  localparam ENTRY_COUNT_W = 3;
 
   // widths of the per-port sums and of the reservation total
   localparam PORT_SUM_W = RESV_W + 3;
@@ -169,6 +171,8 @@ module sbm_occupancy #(
   wire [              QUEUES-1:0] beyond_open;
   wire [           QLEN_BITS-1:0] beyond_cells;
   wire [           QLEN_BITS-1:0] below_cells;
+  wire [ QLEN_BITS*REGION_ENTRIES-1:0] region_owed;
+  wire [ QLEN_BITS*REGION_ENTRIES-1:0] region_below;
   wire [     QUEUES*WINDOW_W-1:0] window;
   wire [      QUEUES*COUNT_W-1:0] window_count;
   wire [QUEUES*TRACK_COUNT_W-1:0] track_count;
@@ -352,7 +356,8 @@ module sbm_occupancy #(
         reg [SUM_W-1:0] floor_reg;
         reg [COUNT_W-1:0] count_reg;
         reg [NW-1:0] beyond_reg;
-        reg [NW-1:0] below_reg;
+        reg [REGION_ENTRIES*NW-1:0] below_reg;
+        reg [REGION_ENTRIES*NW-1:0] owed_reg;
         reg [SEQ_W-1:0] seq_reg;
 
         localparam [QUEUE_W-1:0] QUEUE = queue_index;
@@ -368,7 +373,8 @@ module sbm_occupancy #(
         reg [SUM_W-1:0] floor_next;
         reg [COUNT_W-1:0] count_next;
         reg [NW-1:0] beyond_next;
-        reg [NW-1:0] below_next;
+        reg [REGION_ENTRIES*NW-1:0] below_next;
+        reg [REGION_ENTRIES*NW-1:0] owed_next;
         reg [SEQ_W-1:0] seq_next;
         wire [NW-1:0] surplus = queue_surplus[queue_index*NW+:NW];
         reg [MOVED_ENTRIES*ENTRY_W-1:0] moved;
@@ -473,11 +479,25 @@ module sbm_occupancy #(
           else count_next = track_count_next[COUNT_W-1:0];
         end
 
+        // One entry per group of claims, oldest first, each with the cells its
+        // claims still owe and the eligible cells under them. A claim merges every
+        // entry whose count is not below its own, so the counts never fall from
+        // the oldest entry to the newest and the oldest one holds the smallest.
         always @* begin : region_update
           integer lane;
+          integer entry;
           reg [NW-1:0] covered;
-          reg [NW-1:0] below;
+          reg [NW-1:0] started;
+          reg [NW-1:0] claimed;
           reg [NW-1:0] claimed_below;
+          reg [NW-1:0] merged;
+          reg [NW-1:0] paid;
+          reg [NW-1:0] part;
+          reg [ENTRY_COUNT_W-1:0] kept;
+
+          kept   = {ENTRY_COUNT_W{1'b0}};
+          merged = {NW{1'b0}};
+          part   = {NW{1'b0}};
 
           // this cycle's claims on top, less the covered and credited cells
           covered = {NW{1'b0}};
@@ -486,19 +506,68 @@ module sbm_occupancy #(
               covered = covered
                   + {{(NW - COVERED_W) {1'b0}}, report_covered_reg[lane*COVERED_W+:COVERED_W]};
           end
-          beyond_next = beyond_reg - covered
-              - {{(NW - SURPLUS_W) {1'b0}}, queue_credit[queue_index*SURPLUS_W+:SURPLUS_W]}
-              + {{(NW - REGION_W) {1'b0}}, dec_region_cells[queue_index*REGION_W+:REGION_W]};
+          claimed = {{(NW - REGION_W) {1'b0}}, dec_region_cells[queue_index*REGION_W+:REGION_W]};
+          paid = covered + {{(NW - SURPLUS_W) {1'b0}}, queue_credit[queue_index*SURPLUS_W+:SURPLUS_W]};
+          beyond_next = beyond_reg - paid + claimed;
 
-          // starts, then the claims from the top, then the surplus
-          below = below_reg
-              - (start_here ? {{(NW - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
-                 {NW{1'b0}});
+          // starts lower every count
+          started = start_here ? {{(NW - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
+              {NW{1'b0}};
+          below_next = below_reg;
+          owed_next = owed_reg;
+          for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
+            if (owed_reg[entry*NW+:NW] != {NW{1'b0}})
+              below_next[entry*NW+:NW] = below_reg[entry*NW+:NW] - started;
+          end
+
+          // the cycle's claims merge the entries they lie under, or join the newest of a full list
           claimed_below = dec_queue_elig[queue_index*NW+:NW];
-          if (dec_region_open[queue_index] && (beyond_reg == {NW{1'b0}} || claimed_below < below))
-            below = claimed_below;
-          below_next = (below > surplus) ? below - surplus : {NW{1'b0}};
-          if (beyond_next == {NW{1'b0}}) below_next = {NW{1'b0}};
+          if (dec_region_open[queue_index]) begin
+            merged = claimed;
+            for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
+              if (kept == entry[ENTRY_COUNT_W-1:0] && owed_next[entry*NW+:NW] != {NW{1'b0}} &&
+                  below_next[entry*NW+:NW] < claimed_below)
+                kept = kept + {{(ENTRY_COUNT_W - 1) {1'b0}}, 1'b1};
+            end
+            for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
+              if (entry[ENTRY_COUNT_W-1:0] >= kept) merged = merged + owed_next[entry*NW+:NW];
+            end
+            if (kept == REGION_ENTRIES[ENTRY_COUNT_W-1:0]) begin
+              owed_next[(REGION_ENTRIES-1)*NW+:NW] = owed_next[(REGION_ENTRIES-1)*NW+:NW] + claimed;
+            end else begin
+              for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
+                if (entry[ENTRY_COUNT_W-1:0] == kept) begin
+                  owed_next[entry*NW+:NW]  = merged;
+                  below_next[entry*NW+:NW] = claimed_below;
+                end else if (entry[ENTRY_COUNT_W-1:0] > kept) begin
+                  owed_next[entry*NW+:NW]  = {NW{1'b0}};
+                  below_next[entry*NW+:NW] = {NW{1'b0}};
+                end
+              end
+            end
+          end
+
+          // Covers and credits are paid from the oldest entry. Claims are served in
+          // decision order, so a straddler's own claim owes nothing after its cover.
+          for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
+            part = (owed_next[entry*NW+:NW] < paid) ? owed_next[entry*NW+:NW] : paid;
+            owed_next[entry*NW+:NW] = owed_next[entry*NW+:NW] - part;
+            paid = paid - part;
+          end
+
+          // surplus lowers every count
+          for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
+            below_next[entry*NW+:NW] = (below_next[entry*NW+:NW] > surplus) ?
+                below_next[entry*NW+:NW] - surplus : {NW{1'b0}};
+          end
+
+          // paid entries leave from the front
+          for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
+            if (owed_next[0+:NW] == {NW{1'b0}}) begin
+              owed_next  = owed_next >> NW;
+              below_next = below_next >> NW;
+            end
+          end
         end
 
         always @(posedge clk) begin
@@ -508,7 +577,8 @@ module sbm_occupancy #(
             floor_reg       <= {SUM_W{1'b0}};
             count_reg       <= {COUNT_W{1'b0}};
             beyond_reg      <= {NW{1'b0}};
-            below_reg       <= {NW{1'b0}};
+            below_reg       <= {REGION_ENTRIES * NW{1'b0}};
+            owed_reg        <= {REGION_ENTRIES * NW{1'b0}};
             seq_reg         <= {SEQ_W{1'b0}};
           end else begin
             track_count_reg <= track_count_next;
@@ -517,6 +587,7 @@ module sbm_occupancy #(
             count_reg       <= count_next;
             beyond_reg      <= beyond_next;
             below_reg       <= below_next;
+            owed_reg        <= owed_next;
             seq_reg         <= seq_next;
           end
         end
@@ -560,7 +631,7 @@ module sbm_occupancy #(
           for (batch = 0; batch < BATCHES; batch = batch + 1) begin
             cells = batch_below_reg[batch*NW+:NW];
             cells = (cells > started) ? cells - started : {NW{1'b0}};
-            if (batch_below_reg[batch*NW+:NW] >= below_reg)
+            if (batch_below_reg[batch*NW+:NW] >= below_reg[0+:NW])
               cells = (cells > surplus) ? cells - surplus : {NW{1'b0}};
             if (cells > left) cells = left;
             batch_below_next[batch*NW+:NW] = cells;
@@ -617,7 +688,9 @@ module sbm_occupancy #(
         assign track_sum[queue_index*TRACK_SUM_W+:TRACK_SUM_W] = track_sum_reg;
         assign beyond_open[queue_index] = (beyond_reg != {NW{1'b0}});
         assign beyond_cells[queue_index*NW+:NW] = beyond_reg;
-        assign below_cells[queue_index*NW+:NW] = below_reg;
+        assign below_cells[queue_index*NW+:NW] = below_reg[0+:NW];
+        assign region_owed[queue_index*REGION_ENTRIES*NW+:REGION_ENTRIES*NW] = owed_reg;
+        assign region_below[queue_index*REGION_ENTRIES*NW+:REGION_ENTRIES*NW] = below_reg;
         assign commit_seq[queue_index*SEQ_W+:SEQ_W] = seq_reg;
       end
     end else begin : g_no_windows
@@ -628,6 +701,8 @@ module sbm_occupancy #(
       assign beyond_open  = {QUEUES{1'b0}};
       assign beyond_cells = {QLEN_BITS{1'b0}};
       assign below_cells  = {QLEN_BITS{1'b0}};
+      assign region_owed  = {QLEN_BITS * REGION_ENTRIES{1'b0}};
+      assign region_below = {QLEN_BITS * REGION_ENTRIES{1'b0}};
       assign commit_seq   = {QUEUES * SEQ_W{1'b0}};
       assign head_named   = {QUEUES{1'b0}};
 
@@ -736,5 +811,8 @@ module sbm_occupancy #(
   assign occ_resv_total   = total_reg;
   assign occ_resv_own     = own_reg;
   assign m_queue_nonempty = nonempty_reg;
+
+  // region entries are read only by the bound checker
+  wire unused_region = ^{region_owed, region_below};
 
 endmodule

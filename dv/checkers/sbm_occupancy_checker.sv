@@ -30,6 +30,9 @@ module sbm_occupancy_checker #(
     input logic [  64*6-1:0] track_count,
     input logic [     63:0] occ_beyond_open,
     input logic [ 64*NW-1:0] below_cells,
+    input logic [64*4*NW-1:0] region_owed,
+    input logic [64*4*NW-1:0] region_below,
+    input logic [ 64*NW-1:0] beyond_cells,
     input logic [   64*5-1:0] dec_window_pops,
     input logic [     63:0] dec_region_open,
     input logic [      3:0] commit_valid_reg,
@@ -81,6 +84,27 @@ module sbm_occupancy_checker #(
                        occ_beyond_open[queue] |-> below_cells[queue*NW+:NW] <= elig)
       else $error("queue %0d has %0d cells below its region, eligible %0d", queue, $sampled(
                   below_cells[queue*NW+:NW]), $sampled(elig));
+
+      // region entries: a prefix of owing entries, counts rising, owing X(q) in all
+      logic [NW+2:0] owed_sum;
+      logic entries_ordered;
+      always_comb begin
+        owed_sum = '0;
+        entries_ordered = 1'b1;
+        for (int entry = 0; entry < 4; entry++) begin
+          owed_sum += (NW + 3)'(region_owed[(queue*4+entry)*NW+:NW]);
+          if (entry > 0 && region_owed[(queue*4+entry)*NW+:NW] != '0 &&
+              (region_owed[(queue*4+entry-1)*NW+:NW] == '0 ||
+               region_below[(queue*4+entry)*NW+:NW] < region_below[(queue*4+entry-1)*NW+:NW]))
+            entries_ordered = 1'b0;
+        end
+      end
+      assert property (@(posedge clk) disable iff (!rst_n)
+                       owed_sum == (NW + 3)'(beyond_cells[queue*NW+:NW]))
+      else $error("queue %0d region entries owe %0d cells, X(q) %0d", queue, $sampled(owed_sum),
+                  $sampled(beyond_cells[queue*NW+:NW]));
+      assert property (@(posedge clk) disable iff (!rst_n) entries_ordered)
+      else $error("queue %0d region entries out of order", queue);
     end else begin : g_no_region
       assert property (@(posedge clk) disable iff (!rst_n) !occ_beyond_open[queue] && count == '0)
       else $error("queue %0d has a window or region in the threshold build", queue);
@@ -264,6 +288,9 @@ bind sbm_occupancy sbm_occupancy_checker #(
     .occ_window_count(occ_window_count),
     .occ_beyond_open (beyond_open),
     .below_cells     (below_cells),
+    .region_owed     (region_owed),
+    .region_below    (region_below),
+    .beyond_cells    (beyond_cells),
     .dec_window_pops (dec_window_pops),
     .dec_region_open (dec_region_open),
     .commit_valid_reg(commit_valid_reg),

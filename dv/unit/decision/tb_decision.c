@@ -1265,7 +1265,7 @@ static void apply_starts(int cycle) {
       expect_value(seen_start[port][5], in_window, "occ_start_window[%d] of queue %d", port, queue);
       q->len -= packet->cells;
       q->elig -= packet->cells;
-      if (q->beyond > 0) q->cells_below -= packet->cells;
+      if (q->beyond > 0) sbm_model_region_start(q, packet->cells);
       if (packet->tracked) {
         if (!in_window) track_bins[BIN_START_BELOW]++;
         track_drop_bottom(queue);
@@ -1362,18 +1362,20 @@ static void decide(int cycle) {
       for (int q = 0; q < QUEUES; q++) {
         open.queue[q].beyond = 0;
         open.queue[q].cells_below = 0;
+        open.queue[q].region_count = 0;
       }
       code = sbm_model_decide(&open, &arrival, &result);
       for (int q = 0; q < QUEUES && code >= 0; q++) {
         struct sbm_decide_queue *next = &result.next.queue[q];
         const struct sbm_decide_queue *now = &state.queue[q];
         int taken = next->beyond;
+        int below = next->cells_below;
         decision_beyond[q] += taken;
-        if (taken == 0) {
-          next->cells_below = now->cells_below;
-        } else if (now->beyond > 0 && now->cells_below < next->cells_below) {
-          next->cells_below = now->cells_below;
-        }
+        next->cells_below = now->cells_below;
+        next->region_count = now->region_count;
+        memcpy(next->region_owed, now->region_owed, sizeof(now->region_owed));
+        memcpy(next->region_below, now->region_below, sizeof(now->region_below));
+        if (taken > 0) sbm_model_region_claim(next, taken, below);
         next->beyond = now->beyond + taken;
       }
     }
@@ -1570,12 +1572,14 @@ static void end_of_cycle(int cycle) {
       if (credit > 0) counts[QUERY_CREDITS]++;
       carry[report->queue] += credit;
       q->beyond -= report->covered + credit;
+      sbm_model_region_pay(q, report->covered + credit);
       q->len -= surplus;
       q->elig -= surplus;
-      q->cells_below = q->cells_below > surplus ? q->cells_below - surplus : 0;
+      sbm_model_region_surplus(q, surplus);
       state.free_cells += surplus;
       if (q->beyond < 0) fail("testbench state: X(%d) below zero", report->queue);
-      if (q->beyond == 0) q->cells_below = 0;
+      if (q->beyond == 0 && q->region_count != 0)
+        fail("testbench state: queue %d region entries left with nothing outstanding", report->queue);
     }
     if (packets[report->packet].tracked)
       fail("queue %d: evicted packet at first cell %d is still tracked", report->queue,
