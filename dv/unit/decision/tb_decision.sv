@@ -768,6 +768,54 @@ module tb_decision #(
           "region starts: the straddler is answered empty while the region is open");
   endtask
 
+  // a later claim over newer packets must not hold the head after the claim under it is served
+  task automatic test_region_after_claim();
+    int grants_start;
+    reset_block();
+    fill(1, 0, 4, 3);
+    fill(1, 0, 1, 32);
+    fill(1, 1, 72, 2);
+    fill(0, 0, 1, 32);
+    check(query(QUERY_FREE) == 36, "region after claim: 36 cells free");
+    tb_decision_knob(KNOB_HEAD_BUSY, 0);
+    tb_decision_knob(KNOB_EVICT, 0);
+
+    // names the window and takes the rest of the tracked list and C beyond it
+    tb_decision_push_descriptor(0, 3, 0, 72 * 128);
+    steps(10);
+
+    // A and B start against the count of 8
+    repeat (2) begin
+      tb_decision_push_request(1, 0, cycle + 1);
+      steps(10);
+    end
+
+    // room for 32 one-cell packets D1 to D32 above the region
+    repeat (24) begin
+      tb_decision_push_request(0, 0, cycle + 1);
+      steps(6);
+    end
+    for (int i = 0; i < 32; i++) tb_decision_push_descriptor(i % 4, 1, 0, 128);
+    steps(120);
+
+    // names D17 to D32 and takes D16 beyond the window
+    tb_decision_push_descriptor(0, 3, 1, 17 * 128);
+    steps(10);
+
+    // the first claim is served while the second still owes D16
+    grants_start = query(QUERY_REGION_GRANTS);
+    tb_decision_knob(KNOB_EVICT, 100);
+    tb_decision_knob(KNOB_EVICT_DELAY, 40);
+    repeat (100) begin
+      tb_decision_push_request(1, 0, cycle + 1);
+      steps(4);
+    end
+    check(query(QUERY_REGION_GRANTS) > grants_start,
+          "region after claim: D1 starts while the later claim is outstanding");
+    tb_decision_knob(KNOB_EVICT_DELAY, 0);
+    settle();
+  endtask
+
   // the head registers hold a named packet while a newer packet of the queue is eligible
   task automatic test_named_head();
     int waits_start = query(QUERY_NAMED_HEAD_WAITS);
@@ -994,6 +1042,7 @@ module tb_decision #(
       test_beyond_long_head();
       test_start_below_region();
       test_named_head();
+      test_region_after_claim();
     end
     test_random();
     void'(tb_decision_finish());
