@@ -484,8 +484,9 @@ Testbench            What it checks
                      packets, jumbo arrivals, hot queues, reservations, slow walks and a
                      reset in the middle of the run, plus directed cases (surplus reuse, claims
                      in consecutive cycles, start and claim meetings, a beyond claim above a long
-                     head, starts below a claimed region). The testbench keeps its own tracked
-                     lists. It fails unless every case it counts was reached (beyond-window
+                     head, starts below a claimed region, a head that starts once the claim
+                     under it is served while a later claim is outstanding). The testbench keeps
+                     its own tracked lists. It fails unless every case it counts was reached (beyond-window
                      decisions, ties, windows of 0, 1, 15 and 16 entries, starts with a region
                      open, among others), and unless the random phases alone reach claims on
                      a full tracked list, fall-off from the list, refills and refilled claims.
