@@ -168,27 +168,27 @@ module sbm_occupancy #(
   end
 
   // claimed regions, tracked lists, windows and commit counts
-  wire [              QUEUES-1:0] beyond_open;
-  wire [           QLEN_BITS-1:0] beyond_cells;
-  wire [           QLEN_BITS-1:0] below_cells;
-  wire [ QLEN_BITS*REGION_ENTRIES-1:0] region_owed;
-  wire [ QLEN_BITS*REGION_ENTRIES-1:0] region_below;
-  wire [     QUEUES*WINDOW_W-1:0] window;
-  wire [      QUEUES*COUNT_W-1:0] window_count;
-  wire [QUEUES*TRACK_COUNT_W-1:0] track_count;
-  wire [  QUEUES*TRACK_SUM_W-1:0] track_sum;
-  wire [        QUEUES*SEQ_W-1:0] commit_seq;
-  wire [              QUEUES-1:0] head_named;
+  wire [                  QUEUES-1:0] beyond_open;
+  wire [               QLEN_BITS-1:0] beyond_cells;
+  wire [               QLEN_BITS-1:0] below_cells;
+  wire [QLEN_BITS*REGION_ENTRIES-1:0] region_owed;
+  wire [QLEN_BITS*REGION_ENTRIES-1:0] region_below;
+  wire [         QUEUES*WINDOW_W-1:0] window;
+  wire [          QUEUES*COUNT_W-1:0] window_count;
+  wire [    QUEUES*TRACK_COUNT_W-1:0] track_count;
+  wire [      QUEUES*TRACK_SUM_W-1:0] track_sum;
+  wire [            QUEUES*SEQ_W-1:0] commit_seq;
+  wire [                  QUEUES-1:0] head_named;
 
   // A straddler's uncovered cells go first to the outstanding beyond cells of
   // the later claims on its queue, this cycle's claims included, and only the
   // rest is surplus. One walk of a queue runs at a time, so at most one lane
   // reports a queue in a cycle.
-  reg  [     LANES*SURPLUS_W-1:0] lane_credit;
-  reg  [           SURPLUS_W+1:0] credit_total;
-  reg  [    QUEUES*SURPLUS_W-1:0] queue_credit;
-  reg  [           QLEN_BITS-1:0] queue_surplus;
-  reg  [              QUEUES-1:0] straddler_report;
+  reg  [         LANES*SURPLUS_W-1:0] lane_credit;
+  reg  [               SURPLUS_W+1:0] credit_total;
+  reg  [        QUEUES*SURPLUS_W-1:0] queue_credit;
+  reg  [               QLEN_BITS-1:0] queue_surplus;
+  reg  [                  QUEUES-1:0] straddler_report;
 
   always @* begin : straddler_credit
     integer lane;
@@ -495,9 +495,9 @@ module sbm_occupancy #(
           reg [NW-1:0] part;
           reg [ENTRY_COUNT_W-1:0] kept;
 
-          kept   = {ENTRY_COUNT_W{1'b0}};
+          kept = {ENTRY_COUNT_W{1'b0}};
           merged = {NW{1'b0}};
-          part   = {NW{1'b0}};
+          part = {NW{1'b0}};
 
           // this cycle's claims on top, less the covered and credited cells
           covered = {NW{1'b0}};
