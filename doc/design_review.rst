@@ -5,9 +5,10 @@ The architecture plan was reviewed before design work by reviewers who had no
 part in it. They worked concrete cases through the plan and reported only
 faults they could show. A second reading of the plan added cases R-1 to R-6,
 the review of the decision-path revision added DR-11 to DR-15, the review of
-the committed-prefix revision added DR-16 to DR-20, and the review of the
+the committed-prefix revision added DR-16 to DR-20, the review of the
 rule that makes that revision concrete (doc/decision_loop.rst) added CP-1 to
-CP-8. Each row
+CP-8, and the review of offers that outstanding beyond-window claims no longer
+limit added OC-1 to OC-8. Each row
 gives the failing case, its severity, the fix (or the reason there is
 none) and the test or run that covers it. Tests are top-level runs named as in
 ``dv/tests/list.tsv`` unless a unit testbench is named.
@@ -386,3 +387,121 @@ the model, except where the row says otherwise.
      - doc/decision_loop.rst states the change and the reset of every held
        structure. doc/interface.rst changes when the loop is built.
      - Documents
+
+Review of outstanding beyond-window claims
+------------------------------------------
+
+Offers are no longer limited to the window while a beyond-window claim on the
+queue is outstanding, so several such claims on one queue can be outstanding
+at once.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - OC-1
+     - Claim C1 on a queue ends inside packet S, whose two uncovered cells
+       stay eligible until its report. Claim C2 on the same queue, decided
+       before that report, counts those cells among the eligible cells it
+       takes. C1's walk evicts S, so C2's walk can never cover them: either a
+       claim keeps beyond cells that no packet holds and never ends, or the
+       cells are counted both as surplus and as C2's cover.
+     - high
+     - A straddler's uncovered cells go first to the later claims on its
+       queue, ``min(s, Xl)`` with ``Xl`` counting the claims of the cycle
+       after the report, in decision order, and only the rest is surplus.
+       Each claim's walk covers its beyond cells less the credit it
+       received, which is complete before its first event. Occupancy
+       computes the credit, admission takes it off ``F``, and the push-out
+       engine takes it off the next walks of the queue, holding the queue
+       two cycles after an unlink so that the credit is in first.
+     - unit ``tb_admit`` (``test_straddler_credit``, random), unit
+       ``tb_decision`` (random), ``formal-sim`` admission harness,
+       push-out checker (``a_credit_while_held``, ``a_carry_one_leftover``)
+   * - OC-2
+     - Two claims on one queue served out of decision order, or a credit
+       handed to a later claim before an earlier one, evict other packets
+       and reach another state.
+     - medium
+     - Claims of one queue are served one at a time in decision order, so
+       every event of a claim on the queue comes in an earlier cycle than
+       every event of a later claim on it, and the credit follows the same order. The
+       specification states both.
+     - push-out checker (``a_claim_order``), ``claims_order_mixed``, unit
+       ``tb_decision``
+   * - OC-3
+     - A straddler's event comes before the other events of its own claim.
+       A credit taken as ``X(q)`` less the straddler's cover would then
+       count the claim's own outstanding cells and credit too much.
+     - medium
+     - ``Xl`` is defined over the later claims only, so the state is the
+       same whatever the order of a claim's events. The hardware computes it
+       as ``X(q)`` less the cover, which is equal because the straddler is
+       the last event of its walk.
+     - The specification. No run reaches another order, because the
+       push-out engine reports the straddler last.
+   * - OC-4
+     - ``EVICT_WINDOW`` counted at most 64 beyond-only searches ahead of a
+       claim, one per queue. With several claims per queue every one of the
+       260 walks counted can search from the tail.
+     - medium
+     - The bound counts a search for every walk, and the two cycles of the
+       queue hold: ``608,856 + 15,080 x (NUM_CELLS - 1)``, 16,035,696 cycles
+       at 1,024 cells.
+     - push-out checker (``a_evict_window_issue``, ``a_evict_window_walk``),
+       the model's deadline check at the ports
+   * - OC-5
+     - In the cycle a straddler's report is registered the link memory may
+       show the head past it. With several claims the cells below no longer
+       show whether the straddler is the oldest eligible packet, so an empty
+       answer could be wrong.
+     - low
+     - The start waits that cycle and is answered from the counts of the
+       next, which no longer hold the straddler.
+     - unit ``tb_admit`` (``test_straddler_start``)
+   * - OC-6
+     - A queue holds A4, B4 and C4 outside its window. C1 takes 4 beyond
+       cells (C), so the cells below are 8. Forty one-cell packets D1 to D40
+       commit, A and B start and the count falls to 0. Before C1 is served,
+       C2 names D25 to D40 and takes D24 beyond the window. One count that
+       only takes the smaller value stays 0 after C1 is served, so D1, which
+       no claim evicts, is answered empty. Under steady push-out from the
+       queue every new claim comes before the region ends and the queue
+       never starts a packet.
+     - high
+     - Four region entries per queue in decision order, each with the cells
+       its claims owe and its own count. A claim merges the entries whose
+       counts are not below its own and an entry leaves when its claims are
+       paid, so C1's entry leaves at its event and D1 starts against C2's
+       count of 23. A fifth group joins the newest entry and only delays
+       starts.
+     - unit ``tb_decision`` (random, every start against the C rules),
+       model test (``region:`` cases)
+   * - OC-7
+     - The state defined eligible cells and packets as neither started nor
+       claimed, but a beyond claim holds a count and the start rule lets
+       any packet that no claim names or evicts start. The invariant of the
+       cells below was written over the eligible cells under a straddler,
+       which is false at once (A4, B4, C4 with a 6-cell claim leaves 6 below
+       and 4 under B).
+     - medium
+     - The state takes the definition of the dequeue section, and the
+       invariant reads ``cells_below(q) < cells(P) + e`` for every packet
+       ``P`` that an outstanding claim evicts, with ``e`` the eligible cells
+       under ``P``.
+     - The specification.
+   * - OC-8
+     - Z4, A2, B4, C4 and ``F = 0``. C1 takes 6 beyond cells with straddler
+       B, and C2 takes 4 before B's report. Read at C2's decision, its top
+       four eligible cells are two of B and A, so B counts as an inversion.
+       Read by its events, C2's target after credit is 2 and it evicts A
+       alone, as exact LQD does.
+     - medium
+     - The packets a verdict covers beyond a window are those of its
+       claim's eviction events on each queue, after credit.
+     - ``target_inversions_short``, ``target_stress_mix_short``

@@ -63,7 +63,10 @@ every event that a decision cycle needs is known. It checks the following.
   on a named head and the empty answer near a claimed region.
 * Each eviction against the set of packets that the claims of its queue
   must evict, each exactly once and never in the cycle of its claim's
-  verdict. At the end of the test no expected eviction may be missing.
+  verdict, and no event of a queue's claim before every event of its older
+  claims on that queue. A claim's beyond cells less the credit it takes from
+  unreported straddlers of the queue decide its set. At the end of the test
+  no expected eviction may be missing.
 * The eviction deadline. Every packet that a claim names or takes beyond a
   window must have its event no later than ``EVICT_WINDOW`` cycles after the
   claim's verdict. The oldest claimed packet still without its event is
@@ -170,7 +173,7 @@ Test                         What it covers
                              beyond the window so that S straddles, a dequeue request on the
                              queue and two later arrivals (DR-17).
 ``decision_cases``           The directed cases of ``dv/tests/cases/decisions.tsv``, worked
-                             by hand at 1,024 cells: window limit after a beyond claim,
+                             by hand at 1,024 cells: beyond claims after a beyond claim,
                              reservations in the offer, own-port classes, malformed
                              descriptors between claims.
 ``config_timing``            A reservation or alpha write counts from the decisions two
@@ -543,8 +546,9 @@ Testbench            What it checks
                      packets, jumbo arrivals, hot queues, reservations, slow walks and a
                      reset in the middle of the run, plus directed cases (surplus reuse, claims
                      in consecutive cycles, start and claim meetings, a beyond claim above a long
-                     head, starts below a claimed region). The testbench keeps its own tracked
-                     lists. It fails unless every case it counts was reached (beyond-window
+                     head, starts below a claimed region, a head that starts once the claim
+                     under it is served while a later claim is outstanding). The testbench keeps
+                     its own tracked lists. It fails unless every case it counts was reached (beyond-window
                      decisions, ties, windows of 0, 1, 15 and 16 entries, starts with a region
                      open, among others), and unless the random phases alone reach claims on
                      a full tracked list, fall-off from the list, refills and refilled claims.
@@ -882,17 +886,12 @@ Run                            Result      Note
 ``claim_beyond_wrap_66000``    Passes      A is 66,003 commits older than the claim. A's
                                            event came within 87 cycles of the claim's
                                            verdict.
-``offer_after_beyond_0`` to    Fail        The second arrival is dropped (``DROP_POLICY``),
-``offer_after_beyond_3``                   decided 0 to 3 cycles after the first, and 20
-                                           cells of queue 0 are evicted.
-``offer_after_beyond_higher``  Fails       The second arrival takes one packet of queue 1
-                                           (victim 0/1).
-``target_stress_mix_short``    Fails       Priority inversions 1.31 % of 4,667 push-outs
-                                           (61 of 12,287 evicted packets), against 0.5 %.
-                                           Victim deviations 0, surplus evictions 6,
-                                           deviating drops 497.
-``target_inversions_short``    Fails       Priority inversions 1.10 % of 545 push-outs (6
-                                           of 1,494 evicted packets), against 0.5 %.
+``offer_after_beyond_0`` to    Pass        The second arrival, decided 0 to 3 cycles after
+``offer_after_beyond_3``,                  the first, pushes out one more packet of queue 0,
+``offer_after_beyond_higher``              also with packets in queue 1.
+``target_stress_mix_short``    Passes      Priority inversions 0.44 % of 3,877 push-outs
+                                           (17 of 10,656 evicted packets), against 0.5 %.
+``target_inversions_short``    Passes      No priority inversion in 607 push-outs.
 ``rate_ingress_jumbo``         Passes      Both builds. 2.0000 addresses a cycle on every
                                            pipe.
 ``rate_ingress_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
@@ -945,11 +944,9 @@ Known weaknesses
   ``reset_full_rate`` and ``free_port_contention`` catch both, and
   ``line_rate_64`` one of them. ``free_port_contention`` catches them only
   with its paired fill, in which two packets of one queue share chunks.
-* The model checks the set of packets each claim evicts, not the order of
-  events, which the specification leaves free. A dispatcher that served a
-  younger claim of a queue first is seen only where that changes the set,
-  which ``claims_order_mixed`` and ``shared_chunk_eviction`` arrange with
-  packets of different sizes and claims beyond the window.
+* The model checks the set of packets each claim evicts and that the claims
+  of one queue are served in decision order. The order of events within a
+  claim and across queues is free and is not checked.
 * The throughput set-up was settled after three short runs. With classes
   drawn uniformly the figure depended on how each side spread its cells
   over classes, and the ideal model was no upper bound (-3.10 % and
