@@ -43,6 +43,7 @@ Parameter        Default     Meaning
 ``NUM_CELLS``    65536       Buffer cells, a power of two from 256 to 65,536.
 ``READ_LATENCY`` 4           Cycles the packet buffer needs to read a cell after
                              its dequeue handshake (1 to 15).
+``DEQ_REQUESTS`` 4           Requests a dequeue port holds at once, fixed.
 ``EVICT_WINDOW`` 243874256   Longest time in cycles from a push-out verdict to
                              the last eviction event of its claim, derived from
                              the design and not settable. It is
@@ -87,6 +88,8 @@ Signal                           Dir   Width    Meaning
 ``m_deq_last``                   out   8        Last beat of a response.
 ``m_deq_length``                 out   8x14     Packet length in bytes.
 ``m_deq_empty``                  out   8        Response has no packet.
+``m_deq_start``                  out   8        A request of the port started in
+                                                the cycle before.
 ``m_queue_nonempty``             out   64       Queue has a packet to start.
 ``m_evict_valid``                out   4        Eviction event, per lane.
 ``m_evict_queue``                out   4x6      Queue of the evicted packet.
@@ -216,8 +219,8 @@ Beyond report   ``e``, the ``m_evict`` event of a packet  Its cover and surplus 
                 evicted for a beyond-window claim
 Register write  ``w``, the APB access phase of a          Decisions from cycle ``w + 2`` on
                 ``RESV`` or ``ALPHA`` write
-Dequeue start   ``g``, two cycles before the first beat   Applied in cycle ``g``, before the
-                                                          arrivals of that cycle
+Dequeue start   ``g + 1``, in which ``m_deq_start`` is    Applied in cycle ``g``, before the
+                high for a start in ``g``                 arrivals of that cycle
 =============== ========================================= =========================================
 
 The held-back reservation total ``U`` and an arrival's own share ``own`` are
@@ -434,34 +437,50 @@ the state above.
 Dequeue
 -------
 
-Each egress port takes one request at a time on its ``s_deq`` stream. The
-request names a class, and the port is the stream's index. ``s_deq_ready`` is
-high when the port has no response in progress and the block is out of reset
-and initialized.
+Each egress port takes requests on its ``s_deq`` stream and answers them in
+request order, one response per request. A request names a class, and the
+port is the stream's index. A port holds up to ``DEQ_REQUESTS`` requests. A
+request is held from the cycle of its handshake to the cycle in which the
+last beat of its response is handshaked, both included. ``s_deq_ready`` is
+high in cycle ``t`` exactly when the initialization sweep has ended (see
+Reset and initialization) and fewer than ``DEQ_REQUESTS`` requests of the
+port are held at the end of cycle ``t - 1``. A request handshaked in ``t - 1``
+counts there, and a request whose last beat is handshaked in ``t - 1`` does
+not. The next request can therefore be handshaked while earlier ones wait to
+start or are being answered.
 
-A request whose handshake is in cycle ``s`` receives exactly one response.
-The block starts it in a cycle ``g`` of its choice, with
-``s + 2 <= g <= s + START_WINDOW`` (``START_WINDOW`` = 2048), so a start
-may wait for the link memory. The start is decided exactly on ``S(g-1)`` and
-is applied in cycle ``g`` before the arrivals of that cycle. The first beat of
-the response, packet or empty, is valid in exactly cycle ``g + 2``.
+Request ``k`` of a port, handshaked in cycle ``s(k)``, is started in a cycle
+``g(k)`` of the block's choice, so a start may wait for the link memory. The
+start window is
 
-``START_WINDOW`` is a limit of the testbench, not a derived bound. The link
-memory's part of a start's wait is bounded: a head advance after an earlier
-start of the queue takes at most 264 cycles, and the splice of a packet
-just committed at most 1,875. A start also waits while the queue's oldest
-linked packet is named by a claim whose eviction has not yet been reported,
-and the push-out engine serves the claims in decision order on four lanes,
-each claim waiting for a free lane, so that part of the wait has no small
-bound. The longest
-wait measured in the ``random`` test is 695 cycles.
+* ``s(k) + 2 <= g(k) <= s(k) + START_WINDOW`` (``START_WINDOW`` = 2048), and
+* ``g(k) >= g(k-1) + 1``, where ``g(k-1)`` is the start of the request before
+  it on the same port.
+
+A port thus starts at most one request a cycle, in request order, and a
+start does not wait for the beats of earlier responses. The start is decided
+exactly on ``S(g-1)`` and is applied in cycle ``g`` before the arrivals of that
+cycle. ``m_deq_start`` is high in cycle ``g + 1`` for every start in ``g``,
+whether it carries a packet or is answered empty, and low in every other
+cycle.
+
+The first beat of the response to request ``k``, packet or empty, is valid in
+exactly cycle ``max(g(k) + 2, l(k-1) + 1)``, where ``l(k-1)`` is the cycle in
+which the last beat of the response before it on the same port is
+handshaked. When that response has ended by ``g(k) + 1``, or there is none
+since reset, the first beat is in ``g(k) + 2``. Otherwise it follows the last
+beat of the previous response in the next cycle. Later beats of a packet come
+in order and may be separated by cycles without ``m_deq_valid`` while run
+entries are read. A beat stays valid until its handshake, and
+``m_deq_ready`` may be held low for any time.
 
 If the queue's oldest eligible packet may start, the response carries that
 packet: ``n`` beats, one cell address each, in the order the addresses were
 given out on ``m_wr``. Every beat carries the packet's byte length in
 ``m_deq_length``. The first beat has ``m_deq_first`` and the last
-``m_deq_last``. Otherwise the response is one beat with ``m_deq_empty``,
-``m_deq_first`` and ``m_deq_last`` high and the cell and length zero.
+``m_deq_last``. Otherwise the response is empty: one beat with
+``m_deq_empty``, ``m_deq_first`` and ``m_deq_last`` high and the cell and
+length zero.
 
 The oldest eligible packet of queue ``q``, of ``c`` cells, may start when
 ``elig(q) > 0`` and, while ``X(q) > 0``, ``c <= cells_below(q)``. Named
@@ -477,11 +496,32 @@ changes.
 The testbench reads a cell's data in the ``READ_LATENCY`` cycles after the
 cell's handshake. The cell is freed no earlier than ``READ_LATENCY`` cycles
 after its handshake, and counts in ``F`` from ``S(h + READ_LATENCY + 1)`` for
-a handshake in cycle ``h``. ``m_deq_ready`` may be held low for any time.
+a handshake in cycle ``h``.
+
+Each port must carry at least 0.372 one-cell packets a cycle (100GbE at 64
+bytes and 400 MHz) and at least 0.21 two-cell packets a cycle (129 bytes).
+This holds in both builds with ``m_deq_ready`` high and every port
+backlogged, each port requested in every cycle in which ``s_deq_ready`` is
+high for a class that holds packets, both when a port's requests spread over
+its classes and when one class holds all its packets. The rate counts
+non-empty responses over the cycles of the measurement.
+
+``START_WINDOW`` is a limit of the testbench, not a derived bound. The link
+memory's part of a start's wait is bounded: a head advance after an earlier
+start of the queue takes at most 264 cycles, and the splice of a packet
+just committed at most 1,875. A start also waits while the queue's oldest
+linked packet is named by a claim whose eviction has not yet been reported,
+and the push-out engine serves the claims in decision order on four lanes,
+each claim waiting for a free lane, so that part of the wait has no small
+bound. The longest wait measured in the ``random`` test is 695 cycles.
 
 ``m_queue_nonempty[q]`` is high when the head packet of ``q`` may start. It is
 advisory: it may lag the state by up to ``START_WINDOW`` cycles, and a request
 may still be answered empty.
+
+A reset drops every request that a port holds, started or not, together with
+the response in progress. No beat of these requests appears after the reset,
+and their packets and cells are forgotten with the rest of the state.
 
 Control port
 ------------
@@ -537,10 +577,10 @@ Reset and initialization
 
 Reset may be asserted at any time, including with the buffer full and
 evictions in progress. From the first rising edge at which ``rst_n`` is
-sampled low, and for as long as it stays low, every ready output and every
-valid output is low. Reset returns the block to its initial state: all
-queues empty, ``F = NUM_CELLS``, all counters and registers at their reset
-values, no packet in flight. Packets in flight or queued at reset are lost
+sampled low, and for as long as it stays low, every ready output, every
+valid output and ``m_deq_start`` are low. Reset returns the block to its
+initial state: all queues empty, ``F = NUM_CELLS``, all counters and
+registers at their reset values, no packet in flight. Packets in flight or queued at reset are lost
 without events, and the testbench forgets them.
 
 After reset the block runs an initialization sweep that returns every cell to
