@@ -21,6 +21,9 @@
 `define SBM_MAX_CELLS      72
 `define SBM_PKT_CELLS_W    7
 
+// requests a dequeue port holds from handshake to last beat
+`define SBM_DEQ_REQUESTS   4
+
 // cells of a byte length held in a variable of SBM_LEN_W bits
 `define SBM_LENGTH_CELLS(length) \
   (length[`SBM_LEN_W-1:`SBM_CELL_SHIFT] + {{(`SBM_PKT_CELLS_W - 1){1'b0}}, |length[`SBM_CELL_SHIFT-1:0]})

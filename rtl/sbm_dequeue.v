@@ -19,6 +19,7 @@ module sbm_dequeue #(
     output wire [                  `SBM_PORTS-1:0] m_deq_last,
     output wire [       `SBM_PORTS*`SBM_LEN_W-1:0] m_deq_length,
     output wire [                  `SBM_PORTS-1:0] m_deq_empty,
+    output wire [                  `SBM_PORTS-1:0] m_deq_start,
 
     output wire [             `SBM_PORTS-1:0] dq_start_req,
     output wire [`SBM_PORTS*`SBM_CLASS_W-1:0] dq_start_class,
@@ -72,6 +73,7 @@ module sbm_dequeue #(
           .m_deq_last(m_deq_last[port]),
           .m_deq_length(m_deq_length[port*LEN_W+:LEN_W]),
           .m_deq_empty(m_deq_empty[port]),
+          .m_deq_start(m_deq_start[port]),
           .dq_start_req(dq_start_req[port]),
           .dq_start_class(dq_start_class[port*CLASS_W+:CLASS_W]),
           .occ_start_grant(occ_start_grant[port]),

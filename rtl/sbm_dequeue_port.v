@@ -19,6 +19,7 @@ module sbm_dequeue_port #(
     output wire                         m_deq_last,
     output wire [       `SBM_LEN_W-1:0] m_deq_length,
     output wire                         m_deq_empty,
+    output wire                         m_deq_start,
 
     output wire                    dq_start_req,
     output wire [`SBM_CLASS_W-1:0] dq_start_class,
@@ -51,38 +52,45 @@ module sbm_dequeue_port #(
   localparam COUNT_W = `SBM_RUN_COUNT_W;
   localparam CLASS_W = `SBM_CLASS_W;
   localparam LEN_W = `SBM_LEN_W;
+  localparam REQUESTS = `SBM_DEQ_REQUESTS;
+  localparam HELD_W = $clog2(REQUESTS + 1);
 
-  // the first beat is loaded without waiting for room, so the free queue
-  // holds one run more than the held beat, the delay line and one free,
-  // and a request waits until that run has room
+  // Beats and starts wait while FREE_ROOM runs are owed. A first beat is
+  // loaded without waiting, and each of the REQUESTS started responses can
+  // load one, so the free queue holds REQUESTS runs beyond that room.
   localparam FREE_ROOM = READ_LATENCY + 2;
-  localparam FREE_DEPTH = FREE_ROOM + 1;
+  localparam FREE_DEPTH = FREE_ROOM + REQUESTS;
   localparam OWED_W = $clog2(FREE_DEPTH + 1);
   localparam LINE_STAGES = READ_LATENCY - 1;
 
-  localparam STATE_W = 3;
-  localparam [STATE_W-1:0] STATE_IDLE = 3'd0;
-  localparam [STATE_W-1:0] STATE_HOLD = 3'd1;
-  localparam [STATE_W-1:0] STATE_REQUEST = 3'd2;
-  localparam [STATE_W-1:0] STATE_FIRST = 3'd3;
-  localparam [STATE_W-1:0] STATE_EMPTY = 3'd4;
-  localparam [STATE_W-1:0] STATE_STREAM = 3'd5;
+  // started response: {empty, length, first cell, first count, second cell, last cell, last count}
+  localparam LAST_COUNT_LSB = 0;
+  localparam LAST_CELL_LSB = LAST_COUNT_LSB + COUNT_W;
+  localparam SECOND_CELL_LSB = LAST_CELL_LSB + CW;
+  localparam FIRST_COUNT_LSB = SECOND_CELL_LSB + CW;
+  localparam FIRST_CELL_LSB = FIRST_COUNT_LSB + COUNT_W;
+  localparam LENGTH_LSB = FIRST_CELL_LSB + CW;
+  localparam EMPTY_BIT = LENGTH_LSB + LEN_W;
+  localparam RESPONSE_W = EMPTY_BIT + 1;
 
-  // request and packet
-  reg [STATE_W-1:0] state_reg;
-  reg [STATE_W-1:0] state_next;
+  // held requests
   reg ready_reg;
   reg ready_next;
-  reg [CLASS_W-1:0] class_reg;
-  reg [CLASS_W-1:0] class_next;
+  reg [HELD_W-1:0] held_reg;
+  reg [HELD_W-1:0] held_next;
+
+  // start stage
+  reg start_valid_reg;
+  reg start_valid_next;
+  reg [CLASS_W-1:0] start_class_reg;
+  reg [CLASS_W-1:0] start_class_next;
+  reg started_reg;
+
+  // packet being presented
+  reg packet_open_reg;
+  reg packet_open_next;
   reg [LEN_W-1:0] length_reg;
   reg [LEN_W-1:0] length_next;
-  reg [CW-1:0] first_cell_reg;
-  reg [CW-1:0] first_cell_next;
-  reg [COUNT_W-1:0] first_count_reg;
-  reg [COUNT_W-1:0] first_count_next;
-  reg [CW-1:0] second_cell_reg;
-  reg [CW-1:0] second_cell_next;
   reg [CW-1:0] last_cell_reg;
   reg [CW-1:0] last_cell_next;
   reg [COUNT_W-1:0] last_count_reg;
@@ -152,75 +160,135 @@ module sbm_dequeue_port #(
 
   wire request_handshake = s_deq_valid && ready_reg;
   wire beat_handshake = out_valid_reg && m_deq_ready;
+  wire response_done = beat_handshake && out_last_reg;
   wire free_handshake = dq_free_valid && fc_dq_free_ready;
   wire read_handshake = read_valid_reg && lm_read_ready;
   wire read_return = read_wait_reg && lm_read_valid;
   wire beat_slot = !out_valid_reg || m_deq_ready;
   wire free_room = (owed_reg < FREE_ROOM[OWED_W-1:0]);
-  wire beat_load = (state_reg == STATE_STREAM) && current_valid_reg && beat_slot && free_room;
+
+  // requests not yet asked for
+  wire request_empty;
+  wire [CLASS_W-1:0] request_class;
+  // full and count are watched by the checker
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire request_full;
+  wire [HELD_W-1:0] request_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The start request is a register, and its next value sees only registers
+  // and the answer, so no path runs from m_deq_ready into occupancy.
+  wire answer = start_valid_reg && (occ_start_grant || occ_start_empty);
+  wire stage_load = (!start_valid_reg || answer) && !request_empty && free_room;
+
+  sbm_fifo #(
+      .WIDTH(CLASS_W),
+      .DEPTH(REQUESTS)
+  ) request_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(request_handshake),
+      .push_data(s_deq_class),
+      .pop(stage_load),
+      .pop_data(request_class),
+      .empty(request_empty),
+      .full(request_full),
+      .count(request_count)
+  );
+
+  // head registers of the requested queue
+  wire [CW-1:0] head_first_cell = lm_head_first_cell[start_class_reg*CW+:CW];
+  wire [LEN_W-1:0] head_length = lm_head_length[start_class_reg*LEN_W+:LEN_W];
+  wire [COUNT_W-1:0] head_first_count = lm_head_first_count[start_class_reg*COUNT_W+:COUNT_W];
+  wire [CW-1:0] head_second_cell = lm_head_second_cell[start_class_reg*CW+:CW];
+  wire [CW-1:0] head_last_cell = lm_head_last_cell[start_class_reg*CW+:CW];
+  wire [COUNT_W-1:0] head_last_count = lm_head_last_count[start_class_reg*COUNT_W+:COUNT_W];
+
+  // an empty answer is kept with zero fields
+  wire [RESPONSE_W-1:0] answer_record = occ_start_grant ?
+      {1'b0, head_length, head_first_cell, head_first_count, head_second_cell, head_last_cell,
+       head_last_count} : {1'b1, {(RESPONSE_W - 1) {1'b0}}};
+
+  // started responses
+  wire response_empty;
+  wire [RESPONSE_W-1:0] response;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire response_full;
+  wire [HELD_W-1:0] response_count;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // The first beat of a response follows the last beat of the one before in
+  // the cycle after its handshake, so it does not wait for free room.
+  wire first_load = !response_empty && !packet_open_reg && beat_slot;
+
+  sbm_fifo #(
+      .WIDTH(RESPONSE_W),
+      .DEPTH(REQUESTS)
+  ) response_queue (
+      .clk(clk),
+      .rst_n(rst_n),
+      .push(answer),
+      .push_data(answer_record),
+      .pop(first_load),
+      .pop_data(response),
+      .empty(response_empty),
+      .full(response_full),
+      .count(response_count)
+  );
+
+  wire first_empty = response[EMPTY_BIT];
+  wire [LEN_W-1:0] first_length = response[LENGTH_LSB+:LEN_W];
+  wire [CW-1:0] first_cell = response[FIRST_CELL_LSB+:CW];
+  wire [COUNT_W-1:0] first_count = response[FIRST_COUNT_LSB+:COUNT_W];
+  wire [CW-1:0] second_cell = response[SECOND_CELL_LSB+:CW];
+  wire [CW-1:0] first_last_cell = response[LAST_CELL_LSB+:CW];
+  wire [COUNT_W-1:0] first_last_count = response[LAST_COUNT_LSB+:COUNT_W];
+
+  wire packet_load = first_load && !first_empty;
+  wire first_single = (first_cell == first_last_cell);
+  wire first_run_done = packet_load && (first_count == {COUNT_W{1'b0}});
+  wire second_is_last = (second_cell == first_last_cell);
+
+  wire beat_load = current_valid_reg && beat_slot && free_room;
   wire run_done = beat_load && (current_left_reg == {COUNT_W{1'b0}});
   wire advance = following_valid_reg && (!current_valid_reg || run_done);
-  wire fetch = (state_reg == STATE_STREAM) && current_valid_reg && !ahead_reg &&
-      !current_is_last_reg;
+  wire fetch = current_valid_reg && !ahead_reg && !current_is_last_reg;
   wire fetch_is_last = (current_link_reg == last_cell_reg);
-
-  // first beat, two cycles after the grant
-  wire first_load = (state_reg == STATE_FIRST);
-  wire first_single = (first_cell_reg == last_cell_reg);
-  wire first_run_done = first_load && (first_count_reg == {COUNT_W{1'b0}});
-  wire second_is_last = (second_cell_reg == last_cell_reg);
 
   wire [COUNT_W-1:0] read_count = lm_read_data[`SBM_RUN_COUNT_LSB+:COUNT_W];
   wire [CW-1:0] read_link = lm_read_data[`SBM_RUN_NEXT_LSB+:CW];
 
-  // head registers of the requested queue
-  wire [CW-1:0] head_first_cell = lm_head_first_cell[class_reg*CW+:CW];
-  wire [LEN_W-1:0] head_length = lm_head_length[class_reg*LEN_W+:LEN_W];
-  wire [COUNT_W-1:0] head_first_count = lm_head_first_count[class_reg*COUNT_W+:COUNT_W];
-  wire [CW-1:0] head_second_cell = lm_head_second_cell[class_reg*CW+:CW];
-  wire [CW-1:0] head_last_cell = lm_head_last_cell[class_reg*CW+:CW];
-  wire [COUNT_W-1:0] head_last_count = lm_head_last_count[class_reg*COUNT_W+:COUNT_W];
-
-  // request and start
+  // requests and start stage
   always @(*) begin
-    state_next = state_reg;
-    class_next = class_reg;
+    held_next = held_reg;
+    if (request_handshake && !response_done) held_next = held_reg + 1'b1;
+    else if (!request_handshake && response_done) held_next = held_reg - 1'b1;
+
+    ready_next = init_done && (held_next < REQUESTS[HELD_W-1:0]);
+
+    start_valid_next = start_valid_reg && !answer;
+    start_class_next = start_class_reg;
+    if (stage_load) begin
+      start_valid_next = 1'b1;
+      start_class_next = request_class;
+    end
+  end
+
+  // packet being presented
+  always @(*) begin
+    packet_open_next = packet_open_reg;
     length_next = length_reg;
-    first_cell_next = first_cell_reg;
-    first_count_next = first_count_reg;
-    second_cell_next = second_cell_reg;
     last_cell_next = last_cell_reg;
     last_count_next = last_count_reg;
 
-    case (state_reg)
-      STATE_IDLE: begin
-        if (request_handshake) begin
-          class_next = s_deq_class;
-          state_next = STATE_HOLD;
-        end
-      end
-      STATE_HOLD: state_next = STATE_REQUEST;
-      STATE_REQUEST: begin
-        if (occ_start_grant) begin
-          length_next = head_length;
-          first_cell_next = head_first_cell;
-          first_count_next = head_first_count;
-          second_cell_next = head_second_cell;
-          last_cell_next = head_last_cell;
-          last_count_next = head_last_count;
-          state_next = STATE_FIRST;
-        end else if (occ_start_empty) begin
-          state_next = STATE_EMPTY;
-        end
-      end
-      STATE_FIRST: state_next = STATE_STREAM;
-      STATE_EMPTY: state_next = STATE_STREAM;
-      STATE_STREAM: begin
-        if (beat_handshake && out_last_reg) state_next = STATE_IDLE;
-      end
-      default: state_next = STATE_IDLE;
-    endcase
+    if (beat_load && run_done && current_is_last_reg) packet_open_next = 1'b0;
 
+    if (packet_load) begin
+      packet_open_next = !(first_run_done && first_single);
+      length_next = first_length;
+      last_cell_next = first_last_cell;
+      last_count_next = first_last_count;
+    end
   end
 
   // run walk
@@ -295,13 +363,13 @@ module sbm_dequeue_port #(
     end
 
     // first run after its first cell, which the first beat takes
-    if (first_load) begin
+    if (packet_load) begin
       current_valid_next = !first_run_done;
-      current_cell_next = first_cell_reg + 1'b1;
-      current_left_next = first_count_reg - 1'b1;
-      current_first_next = first_cell_reg;
-      current_count_next = first_count_reg;
-      current_link_next = second_cell_reg;
+      current_cell_next = first_cell + 1'b1;
+      current_left_next = first_count - 1'b1;
+      current_first_next = first_cell;
+      current_count_next = first_count;
+      current_link_next = second_cell;
       current_is_last_next = first_single;
       ahead_next = 1'b0;
       following_valid_next = 1'b0;
@@ -309,13 +377,13 @@ module sbm_dequeue_port #(
         ahead_next = 1'b1;
         if (second_is_last) begin
           following_valid_next = 1'b1;
-          following_first_next = last_cell_reg;
-          following_count_next = last_count_reg;
+          following_first_next = first_last_cell;
+          following_count_next = first_last_count;
           following_link_next = {CW{1'b0}};
           following_is_last_next = 1'b1;
         end else begin
           read_valid_next = 1'b1;
-          read_addr_next  = second_cell_reg;
+          read_addr_next  = second_cell;
         end
       end
     end
@@ -335,7 +403,7 @@ module sbm_dequeue_port #(
 
     if (beat_handshake) out_valid_next = 1'b0;
 
-    if (state_reg == STATE_EMPTY) begin
+    if (first_load && first_empty) begin
       out_valid_next = 1'b1;
       out_cell_next = {CW{1'b0}};
       out_first_next = 1'b1;
@@ -345,16 +413,16 @@ module sbm_dequeue_port #(
       out_run_end_next = 1'b0;
     end
 
-    if (first_load) begin
+    if (packet_load) begin
       out_valid_next = 1'b1;
-      out_cell_next = first_cell_reg;
+      out_cell_next = first_cell;
       out_first_next = 1'b1;
       out_last_next = first_run_done && first_single;
       out_empty_next = 1'b0;
-      out_length_next = length_reg;
+      out_length_next = first_length;
       out_run_end_next = first_run_done;
-      out_run_first_next = first_cell_reg;
-      out_run_count_next = first_count_reg;
+      out_run_first_next = first_cell;
+      out_run_count_next = first_count;
     end
 
     if (beat_load) begin
@@ -372,20 +440,17 @@ module sbm_dequeue_port #(
     owed_next = owed_reg;
     if ((run_done || first_run_done) && !free_handshake) owed_next = owed_reg + 1'b1;
     else if (!(run_done || first_run_done) && free_handshake) owed_next = owed_reg - 1'b1;
-
-    // a request is taken only with room for the first beat's run
-    ready_next = init_done && (state_next == STATE_IDLE) && (owed_next <= FREE_ROOM[OWED_W-1:0]);
   end
 
   always @(posedge clk) begin
     if (!rst_n) begin
-      state_reg <= STATE_IDLE;
       ready_reg <= 1'b0;
-      class_reg <= {CLASS_W{1'b0}};
+      held_reg <= {HELD_W{1'b0}};
+      start_valid_reg <= 1'b0;
+      start_class_reg <= {CLASS_W{1'b0}};
+      started_reg <= 1'b0;
+      packet_open_reg <= 1'b0;
       length_reg <= {LEN_W{1'b0}};
-      first_cell_reg <= {CW{1'b0}};
-      first_count_reg <= {COUNT_W{1'b0}};
-      second_cell_reg <= {CW{1'b0}};
       last_cell_reg <= {CW{1'b0}};
       last_count_reg <= {COUNT_W{1'b0}};
       current_valid_reg <= 1'b0;
@@ -415,13 +480,13 @@ module sbm_dequeue_port #(
       out_run_count_reg <= {COUNT_W{1'b0}};
       owed_reg <= {OWED_W{1'b0}};
     end else begin
-      state_reg <= state_next;
       ready_reg <= ready_next;
-      class_reg <= class_next;
+      held_reg <= held_next;
+      start_valid_reg <= start_valid_next;
+      start_class_reg <= start_class_next;
+      started_reg <= answer;
+      packet_open_reg <= packet_open_next;
       length_reg <= length_next;
-      first_cell_reg <= first_cell_next;
-      first_count_reg <= first_count_next;
-      second_cell_reg <= second_cell_next;
       last_cell_reg <= last_cell_next;
       last_count_reg <= last_count_next;
       current_valid_reg <= current_valid_next;
@@ -522,8 +587,9 @@ module sbm_dequeue_port #(
   assign m_deq_last = out_last_reg;
   assign m_deq_length = out_length_reg;
   assign m_deq_empty = out_empty_reg;
-  assign dq_start_req = (state_reg == STATE_REQUEST);
-  assign dq_start_class = class_reg;
+  assign m_deq_start = started_reg;
+  assign dq_start_req = start_valid_reg;
+  assign dq_start_class = start_class_reg;
   assign dq_read_valid = read_valid_reg;
   assign dq_read_addr = read_addr_reg;
   assign dq_free_valid = !free_empty;

@@ -134,10 +134,12 @@ module sbm_link_queues #(
   reg [QUEUES*REC_W-1:0] tail_record_reg;
   reg [SEQ_W-1:0] splice_seq_reg[0:QUEUES-1];
 
-  // head advance with its record read in flight
+  // record of the packet after the head, read ahead of the start
   reg [QUEUES-1:0] detach_wait_reg;
   reg [CELL_W-1:0] detach_next_reg[0:QUEUES-1];
   reg [BANK_W-1:0] detach_bank_reg[0:QUEUES-1];
+  reg [QUEUES-1:0] ahead_valid_reg;
+  reg [QUEUES*REC_W-1:0] ahead_record_reg;
 
   wire [QUEUES-1:0] detach_request;
   wire [QUEUES*CELL_W-1:0] detach_addr;
@@ -149,6 +151,7 @@ module sbm_link_queues #(
   wire [QUEUES-1:0] detach_present;
   wire [QUEUES*CELL_W-1:0] detach_head_cell;
   wire [QUEUES*REC_W-1:0] detach_head_record;
+  wire [QUEUES*REC_W-1:0] detach_read_record;
 
   genvar q;
   generate
@@ -159,6 +162,7 @@ module sbm_link_queues #(
       /* verilator lint_on UNUSEDSIGNAL */
       wire [REC_W-1:0] tail_record = tail_record_reg[q*REC_W+:REC_W];
       wire [CELL_W-1:0] next = head_record[NEXT_LSB+:CELL_W];
+      wire [REC_W-1:0] read_record = bank_read_data[detach_bank_reg[q]*REC_W+:REC_W];
 
       wire single = one_packet(
           head_cell_reg[q],
@@ -167,16 +171,20 @@ module sbm_link_queues #(
           tail_record[SEQ_LSB+:SEQ_W]
       );
       wire to_tail = !single && (next == tail_cell_reg[q]);
-      wire idle = pending_reg[q] && !detach_wait_reg[q];
+      wire fetched = ahead_valid_reg[q] || detach_wait_reg[q];
 
-      assign detach_request[q] = idle && !single && !to_tail;
+      // The next record is read as soon as the head settles, so a start on
+      // a long queue finds it at hand. A walk may rewrite it, so none is read
+      // while the queue is walked.
+      assign detach_request[q] = present_reg[q] && !single && !to_tail && !fetched &&
+          !po_queue_busy[q];
       assign detach_addr[q*CELL_W+:CELL_W] = next;
-      assign detach_apply[q] = (idle && (single || to_tail)) || detach_wait_reg[q];
-      assign detach_present[q] = detach_wait_reg[q] || !single;
-      assign detach_head_cell[q*CELL_W+:CELL_W] = detach_wait_reg[q] ? detach_next_reg[q] :
-          tail_cell_reg[q];
-      assign detach_head_record[q*REC_W+:REC_W] = detach_wait_reg[q] ?
-          bank_read_data[detach_bank_reg[q]*REC_W+:REC_W] : tail_record;
+      assign detach_apply[q] = pending_reg[q] && (single || to_tail || fetched);
+      assign detach_present[q] = fetched || !single;
+      assign detach_head_cell[q*CELL_W+:CELL_W] = fetched ? detach_next_reg[q] : tail_cell_reg[q];
+      assign detach_head_record[q*REC_W+:REC_W] = ahead_valid_reg[q] ?
+          ahead_record_reg[q*REC_W+:REC_W] : detach_wait_reg[q] ? read_record : tail_record;
+      assign detach_read_record[q*REC_W+:REC_W] = read_record;
     end
   endgenerate
 
@@ -394,12 +402,16 @@ module sbm_link_queues #(
       present_reg     <= {QUEUES{1'b0}};
       pending_reg     <= {QUEUES{1'b0}};
       detach_wait_reg <= {QUEUES{1'b0}};
+      ahead_valid_reg <= {QUEUES{1'b0}};
       for (i = 0; i < QUEUES; i = i + 1) splice_seq_reg[i] <= {SEQ_W{1'b0}};
     end else begin
       present_reg     <= (present_reg & ~detach_apply & ~unlink_hit) |
           (detach_present & detach_apply) | (unlink_hit_present & unlink_hit);
       pending_reg <= (pending_reg & ~detach_apply) | granted;
-      detach_wait_reg <= detach_grant;
+      // a read that meets an unlink or a walk is dropped and made again
+      detach_wait_reg <= detach_grant & ~unlink_hit & ~po_queue_busy;
+      ahead_valid_reg <= (ahead_valid_reg | detach_wait_reg) & ~detach_apply & ~unlink_hit &
+          ~po_queue_busy;
       if (splice) begin
         present_reg[splice_queue]    <= 1'b1;
         splice_seq_reg[splice_queue] <= splice_seq + 1'b1;
@@ -416,6 +428,9 @@ module sbm_link_queues #(
       if (detach_grant[i]) begin
         detach_next_reg[i] <= detach_addr[i*CELL_W+:CELL_W];
         detach_bank_reg[i] <= detach_addr[i*CELL_W+CHUNK_SHIFT+:BANK_W];
+      end
+      if (detach_wait_reg[i] && !ahead_valid_reg[i]) begin
+        ahead_record_reg[i*REC_W+:REC_W] <= detach_read_record[i*REC_W+:REC_W];
       end
     end
     for (i = 0; i < QUEUES; i = i + 1) begin

@@ -38,6 +38,7 @@ module sbm_top #(
     output wire [         7:0] m_deq_last,
     output wire [       111:0] m_deq_length,
     output wire [         7:0] m_deq_empty,
+    output wire [         7:0] m_deq_start,
 
     output wire [63:0] m_queue_nonempty,
 
@@ -404,6 +405,7 @@ module sbm_top #(
       .m_deq_last         (m_deq_last),
       .m_deq_length       (m_deq_length),
       .m_deq_empty        (m_deq_empty),
+      .m_deq_start        (m_deq_start),
       .dq_start_req       (dq_start_req),
       .dq_start_class     (dq_start_class),
       .occ_start_grant    (occ_start_grant),

@@ -17,6 +17,7 @@ module sbm_dequeue_checker #(
     input logic m_deq_last,
     input logic [`SBM_LEN_W-1:0] m_deq_length,
     input logic m_deq_empty,
+    input logic m_deq_start,
     input logic dq_start_req,
     input logic [`SBM_CLASS_W-1:0] dq_start_class,
     input logic occ_start_grant,
@@ -57,36 +58,61 @@ module sbm_dequeue_checker #(
     end
   end
 
-  // response in progress
-  logic busy;
+  // requests held from handshake to last beat
+  int held;
+  wire request_handshake = s_deq_valid && s_deq_ready;
+  wire response_done = beat_handshake && m_deq_last;
+
   always_ff @(posedge clk) begin
-    if (!rst_n) busy <= 1'b0;
-    else if (s_deq_valid && s_deq_ready) busy <= 1'b1;
-    else if (beat_handshake && m_deq_last) busy <= 1'b0;
+    if (!rst_n) held <= 0;
+    else held <= held + (request_handshake ? 1 : 0) - (response_done ? 1 : 0);
   end
 
   // request stream
   ready_after_init :
   assert property (@(posedge clk) disable iff (!rst_n) s_deq_ready |-> $past(init_done));
 
-  ready_only_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) s_deq_ready |-> !busy);
-
-  start_two_after_request :
+  ready_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    s_deq_valid && s_deq_ready |=> !dq_start_req ##1 dq_start_req && dq_start_class == $past(
-      s_deq_class, 2
-  ));
+    $past(rst_n) |-> s_deq_ready == ($past(init_done) && held < `SBM_DEQ_REQUESTS));
+
+  held_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n) held <= `SBM_DEQ_REQUESTS);
+
+  // starts in request order, each two or more cycles after its handshake; the
+  // cycle of every handshake not yet answered is kept in order
+  longint cycle;
+  longint waiting[$];
+  int waiting_class[$];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      waiting.delete();
+      waiting_class.delete();
+    end else begin
+      cycle <= cycle + 1;
+      if (dq_start_req && (occ_start_grant || occ_start_empty) && waiting.size() > 0) begin
+        void'(waiting.pop_front());
+        void'(waiting_class.pop_front());
+      end
+      if (request_handshake) begin
+        waiting.push_back(cycle);
+        waiting_class.push_back(s_deq_class);
+      end
+    end
+  end
+
+  start_for_waiting_request :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    dq_start_req |-> waiting.size() > 0 && dq_start_class == waiting_class[0] &&
+      cycle >= waiting[0] + 2);
 
   start_held :
   assert property (@(posedge clk) disable iff (!rst_n)
     dq_start_req && !occ_start_grant && !occ_start_empty |=> dq_start_req && $stable(
       dq_start_class
   ));
-
-  start_answered :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && (occ_start_grant || occ_start_empty) |=> !dq_start_req);
 
   answer_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(occ_start_grant && occ_start_empty));
@@ -95,21 +121,75 @@ module sbm_dequeue_checker #(
   assert property (@(posedge clk) disable iff (!rst_n)
     occ_start_grant || occ_start_empty |-> dq_start_req);
 
-  // the first beat is valid exactly two cycles after the answer
-  first_beat_timing :
+  start_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && (occ_start_grant || occ_start_empty) |=> !m_deq_valid ##1
-      m_deq_valid && m_deq_first && m_deq_empty == $past(
-      occ_start_empty, 2
-  ));
+    $past(rst_n) |-> m_deq_start == $past(dq_start_req && (occ_start_grant || occ_start_empty)));
 
-  first_beat_packet :
+  // answered responses keep their first beat, in order, to check its cycle and cell
+  longint answer_cycle[$];
+  logic answer_empty[$];
+  logic [CW-1:0] answer_cell[$];
+  logic [`SBM_LEN_W-1:0] answer_length[$];
+  longint done_cycle;
+  logic in_response;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      answer_cycle.delete();
+      answer_empty.delete();
+      answer_cell.delete();
+      answer_length.delete();
+      done_cycle  <= -8;
+      in_response <= 1'b0;
+    end else begin
+      if (m_deq_valid && m_deq_first && !in_response && answer_cycle.size() > 0) begin
+        void'(answer_cycle.pop_front());
+        void'(answer_empty.pop_front());
+        void'(answer_cell.pop_front());
+        void'(answer_length.pop_front());
+      end
+      if (m_deq_valid && m_deq_first) in_response <= !response_done;
+      else if (response_done) in_response <= 1'b0;
+      if (response_done) done_cycle <= cycle;
+      if (dq_start_req && (occ_start_grant || occ_start_empty)) begin
+        answer_cycle.push_back(cycle);
+        answer_empty.push_back(occ_start_empty);
+        answer_cell.push_back(occ_start_grant ? head_first_cell : '0);
+        answer_length.push_back(occ_start_grant ? head_length : '0);
+      end
+    end
+  end
+
+  // the first beat is valid in max(answer + 2, previous last handshake + 1)
+  logic answer_waiting;
+  longint first_due;
+  logic first_empty;
+  logic [CW-1:0] first_cell;
+  logic [`SBM_LEN_W-1:0] first_length;
+
+  always_comb begin
+    answer_waiting = (answer_cycle.size() > 0);
+    first_due = 0;
+    first_empty = 1'b0;
+    first_cell = '0;
+    first_length = '0;
+    if (answer_waiting) begin
+      first_due = (done_cycle + 1 > answer_cycle[0] + 2) ? done_cycle + 1 : answer_cycle[0] + 2;
+      first_empty = answer_empty[0];
+      first_cell = answer_cell[0];
+      first_length = answer_length[0];
+    end
+  end
+
+  first_beat_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req && occ_start_grant |-> ##2 m_deq_cell == $past(
-      head_first_cell, 2
-  ) && m_deq_length == $past(
-      head_length, 2
-  ));
+    !in_response && (!answer_waiting || cycle < first_due) |-> !m_deq_valid);
+
+  first_beat_on_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    !in_response && answer_waiting && cycle == first_due |->
+      m_deq_valid && m_deq_first && m_deq_empty == first_empty &&
+      m_deq_cell == first_cell && m_deq_length == first_length);
 
   // beats
   beat_held :
@@ -125,7 +205,7 @@ module sbm_dequeue_checker #(
       m_deq_length == '0);
 
   beat_inside_response :
-  assert property (@(posedge clk) disable iff (!rst_n) m_deq_valid |-> busy);
+  assert property (@(posedge clk) disable iff (!rst_n) m_deq_valid |-> held > 0);
 
   // entry reads
   read_held :

@@ -208,6 +208,7 @@ module sbm_link_queues_checker #(
     input logic [63:0] po_queue_busy,
     input logic [63:0] detach_apply,
     input logic [63:0] detach_wait_reg,
+    input logic [63:0] ahead_valid_reg,
     input logic [63:0] detach_request,
     input logic [63:0] detach_grant,
     input logic [ 3:0] unlink,
@@ -284,9 +285,14 @@ module sbm_link_queues_checker #(
     a_grant_requested :
     assert property (detach_grant[queue] |-> detach_request[queue]);
     a_wait_one_cycle :
-    assert property (detach_wait_reg[queue] |-> detach_apply[queue]);
+    assert property (detach_wait_reg[queue] && pending_reg[queue] |-> detach_apply[queue]);
     a_request_held :
-    assert property (detach_request[queue] && !detach_grant[queue] |=> detach_request[queue]);
+    assert property (detach_request[queue] && !detach_grant[queue] |=>
+        detach_request[queue] || po_queue_busy[queue]);
+    a_ahead_present :
+    assert property (ahead_valid_reg[queue] |-> present_reg[queue]);
+    a_ahead_not_walked :
+    assert property (po_queue_busy[queue] |=> !ahead_valid_reg[queue]);
     a_detach_bound :
     assert property ($rose(pending_reg[queue]) |-> ##[0:DETACH_BOUND] detach_apply[queue]);
   end

@@ -30,6 +30,7 @@ module sbm_top_checker #(
     input logic [         7:0] m_deq_last,
     input logic [       111:0] m_deq_length,
     input logic [         7:0] m_deq_empty,
+    input logic [         7:0] m_deq_start,
     input logic [         3:0] m_evict_valid,
     input logic [        23:0] m_evict_queue,
     input logic [4*CELL_W-1:0] m_evict_cell,
@@ -38,15 +39,14 @@ module sbm_top_checker #(
 );
 
   localparam int VERDICT_LATENCY = 4;
-  localparam int START_BEAT = 2;
-  localparam int START_BEAT_MIN = 2 + START_BEAT;
   localparam int START_WINDOW = 2048;
 
   // outputs in reset, from the cycle after the first reset edge
   assert property (@(posedge clk) !rst_n ##1 !rst_n |-> s_desc_ready == 0 && s_deq_ready == 0)
   else $error("ready output high in reset");
   assert property (@(posedge clk)
-      !rst_n ##1 !rst_n |-> m_verdict_valid == 0 && m_wr_valid == 0 && m_deq_valid == 0 && m_evict_valid == 0)
+      !rst_n ##1 !rst_n |-> m_verdict_valid == 0 && m_wr_valid == 0 && m_deq_valid == 0 &&
+      m_deq_start == 0 && m_evict_valid == 0)
   else $error("valid output high in reset");
 
   assert property (@(posedge clk) disable iff (!rst_n) s_apb_pready)
@@ -115,27 +115,75 @@ module sbm_top_checker #(
     end
   endgenerate
 
-  // responses owed, from the request handshake to the last beat handshake
-  logic [7:0] response_owed;
+  // dequeue ports hold requests from handshake to last beat handshake
+  localparam int DEQ_REQUESTS = 4;
+  longint cycle;
+  logic initialized;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      response_owed <= '0;
+      cycle <= 0;
+      initialized <= 1'b0;
     end else begin
-      for (int index = 0; index < 8; index++) begin
-        if (s_deq_valid[index] && s_deq_ready[index]) response_owed[index] <= 1'b1;
-        else if (m_deq_valid[index] && m_deq_ready[index] && m_deq_last[index])
-          response_owed[index] <= 1'b0;
-      end
+      cycle <= cycle + 1;
+      if (s_desc_ready != 0 || s_deq_ready != 0) initialized <= 1'b1;
     end
   end
 
   genvar port;
   generate
     for (port = 0; port < 8; port++) begin : g_port
-      // one request at a time
-      assert property (@(posedge clk) disable iff (!rst_n) response_owed[port] |-> !s_deq_ready[port])
-      else $error("port %0d ready for a request while a response is owed", port);
+      wire request_handshake = s_deq_valid[port] && s_deq_ready[port];
+      wire beat_handshake = m_deq_valid[port] && m_deq_ready[port];
+      wire response_done = beat_handshake && m_deq_last[port];
+      int held;
+      longint requested[$];
+      longint started[$];
+      longint done_cycle;
+      logic in_response;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          held <= 0;
+          requested.delete();
+          started.delete();
+          done_cycle <= -8;
+          in_response <= 1'b0;
+        end else begin
+          held <= held + (request_handshake ? 1 : 0) - (response_done ? 1 : 0);
+          if (m_deq_start[port] && requested.size() > 0) void'(requested.pop_front());
+          if (request_handshake) requested.push_back(cycle);
+          if (m_deq_valid[port] && m_deq_first[port] && !in_response && started.size() > 0)
+            void'(started.pop_front());
+          if (m_deq_start[port]) started.push_back(cycle - 1);
+          if (m_deq_valid[port] && m_deq_first[port]) in_response <= !response_done;
+          else if (response_done) in_response <= 1'b0;
+          if (response_done) done_cycle <= cycle;
+        end
+      end
+
+      logic request_waiting;
+      longint request_cycle;
+      logic start_waiting;
+      longint first_due;
+
+      always_comb begin
+        request_waiting = (requested.size() > 0);
+        request_cycle = request_waiting ? requested[0] : 0;
+        start_waiting = (started.size() > 0);
+        first_due = 0;
+        if (start_waiting)
+          first_due = (done_cycle + 1 > started[0] + 2) ? done_cycle + 1 : started[0] + 2;
+      end
+
+      // ready is the count held at the end of the cycle before, once initialized
+      assert property (@(posedge clk) disable iff (!rst_n)
+          $past(rst_n) && (initialized || s_desc_ready != 0) |->
+          s_deq_ready[port] == (held < DEQ_REQUESTS))
+      else $error("port %0d ready %0b with %0d requests held", port, s_deq_ready[port], held);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !initialized && s_desc_ready == 0 |-> !s_deq_ready[port])
+      else $error("port %0d ready before initialization", port);
 
       // dequeue request held until taken
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -143,16 +191,23 @@ module sbm_top_checker #(
           s_deq_valid[port] && $stable(s_deq_class[port*3+:3]))
       else $error("port %0d dequeue request dropped or changed before its handshake", port);
 
-      // first beat two cycles after a start, which is two or more cycles after the request
+      // starts in request order, in s + 2 to s + START_WINDOW, shown in the cycle after
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_deq_valid[port] && s_deq_ready[port] |=> !m_deq_valid[port] [*START_BEAT_MIN-1])
-      else $error("port %0d response earlier than %0d cycles after its request", port,
-                  START_BEAT_MIN);
+          m_deq_start[port] |-> request_waiting && cycle - 1 >= request_cycle + 2)
+      else $error("port %0d start with no request waiting or earlier than two cycles after it",
+                  port);
       assert property (@(posedge clk) disable iff (!rst_n)
-          s_deq_valid[port] && s_deq_ready[port] |->
-          ##[START_BEAT_MIN:START_WINDOW+START_BEAT] m_deq_valid[port])
-      else $error("port %0d response later than %0d cycles after its request", port,
-                  START_WINDOW + START_BEAT);
+          request_waiting |-> cycle <= request_cycle + START_WINDOW + 1)
+      else $error("port %0d request not started within %0d cycles", port, START_WINDOW);
+
+      // first beat in max(g + 2, previous last handshake + 1)
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !in_response && (!start_waiting || cycle < first_due) |-> !m_deq_valid[port])
+      else $error("port %0d beat before its response's first cycle", port);
+      assert property (@(posedge clk) disable iff (!rst_n)
+          !in_response && start_waiting && cycle == first_due |->
+          m_deq_valid[port] && m_deq_first[port])
+      else $error("port %0d first beat not valid in cycle %0d", port, first_due);
 
       // dequeue beat held until taken
       assert property (@(posedge clk) disable iff (!rst_n)
@@ -173,10 +228,6 @@ module sbm_top_checker #(
           m_deq_length[port*14+:14] >= 1 && m_deq_length[port*14+:14] <= 9216)
       else $error("port %0d dequeue length out of range", port);
 
-      // one request at a time
-      assert property (@(posedge clk) disable iff (!rst_n)
-          m_deq_valid[port] |-> !s_deq_ready[port])
-      else $error("port %0d takes a request during a response", port);
     end
   endgenerate
 
@@ -214,6 +265,7 @@ bind sbm_top sbm_top_checker #(
     .m_deq_last            (m_deq_last),
     .m_deq_length          (m_deq_length),
     .m_deq_empty           (m_deq_empty),
+    .m_deq_start           (m_deq_start),
     .m_evict_valid         (m_evict_valid),
     .m_evict_queue         (m_evict_queue),
     .m_evict_cell          (m_evict_cell),

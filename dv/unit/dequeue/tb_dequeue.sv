@@ -103,6 +103,7 @@ module tb_dequeue;
   logic [PORTS-1:0] m_deq_last;
   logic [PORTS*LEN_W-1:0] m_deq_length;
   logic [PORTS-1:0] m_deq_empty;
+  logic [PORTS-1:0] m_deq_start;
   logic [PORTS-1:0] dq_start_req;
   logic [PORTS*3-1:0] dq_start_class;
   logic [PORTS-1:0] occ_start_grant;
@@ -139,6 +140,7 @@ module tb_dequeue;
       .m_deq_last(m_deq_last),
       .m_deq_length(m_deq_length),
       .m_deq_empty(m_deq_empty),
+      .m_deq_start(m_deq_start),
       .dq_start_req(dq_start_req),
       .dq_start_class(dq_start_class),
       .occ_start_grant(occ_start_grant),
@@ -212,44 +214,74 @@ module tb_dequeue;
     int run;
   } free_expect_t;
 
+  class sbm_request;
+    int cls;
+    longint request_at;
+    longint answer_after;
+    bit answered;
+    longint answer_at;
+    bit empty;
+    bit claimed;
+    sbm_packet packet;
+    bit opened;
+    int beat_index;
+    int next_read_run;
+  endclass
+
   sbm_cell_pool deq_pool;
   sbm_packet queue_store[QUEUES][$];
   bit entry_valid[];
   logic [RW-1:0] entry_ram[];
 
+  // requests held by each port, oldest first, until their last beat
+  sbm_request held[PORTS][$];
   bit request_pending[PORTS];
   int request_class[PORTS];
-  bit busy[PORTS];
-  bit start_seen[PORTS];
-  bit expect_empty[PORTS];
-  sbm_packet response[PORTS];
-  int beat_index[PORTS];
-  int next_read_run[PORTS];
+  longint last_done_at[PORTS];
+  bit answered_last[PORTS];
+  bit answered_before[PORTS];
+  bit init_sampled = 1'b0;
+  int reset_edges = 0;
   free_expect_t free_expect[PORTS][$];
   bit read_busy[PORTS];
   longint read_return_at[PORTS];
   logic [RW-1:0] read_data[PORTS];
   int read_run[PORTS];
-  longint request_at[PORTS];
-  longint answer_at[PORTS];
-  longint first_due[PORTS];
+
+  // knobs
   int wait_min = 0;
   int wait_max = 6;
   int grant_rate = 85;
-  int answers_late = 0;
+  int claim_rate = 0;
+  int request_rate = 40;
+  int deq_ready_rate = 70;
+  int read_ready_rate = 60;
+  int free_ready_rate = 60;
+  int store_rate = 30;
+  int store_cells = 0;
+  int pick_rate = 80;
+  bit stall_mode = 1'b0;
 
+  // counts
+  int answers_late = 0;
   int responses_done = 0;
   int empty_responses = 0;
+  int claimed_starts = 0;
   int packets_made = 0;
+  int overlapped_requests = 0;
+  int stalled_follows = 0;
+  int held_full_seen = 0;
+  int dropped_at_reset = 0;
+  int packets_done[PORTS];
   bit deq_stop = 1'b0;
   bit deq_done = 1'b0;
   longint last_progress = 0;
 
-  function automatic void store_packet();
+  function automatic void store_packet(int queue);
     sbm_packet packet;
-    int queue;
-    queue  = $urandom_range(0, QUEUES - 1);
-    packet = deq_pool.build(queue, random_length());
+    int length;
+    length = (store_cells == 0) ? random_length() : (store_cells - 1) * 128 + $urandom_range(1, 128);
+    packet = deq_pool.build(queue, length);
     if (packet == null) return;
     for (int run = 0; run < packet.runs() - 1; run++) begin
       entry_valid[packet.run_first[run]] = 1'b1;
@@ -259,11 +291,21 @@ module tb_dequeue;
     packets_made++;
   endfunction
 
+  function automatic void forget_packet(sbm_packet packet);
+    for (int run = 0; run < packet.runs(); run++) entry_valid[packet.run_first[run]] = 1'b0;
+    for (int k = 0; k < packet.cell_list.size(); k++) deq_pool.give_back(packet.cell_list[k]);
+  endfunction
+
   function automatic bit ports_quiet();
     for (int port = 0; port < PORTS; port++) begin
-      if (busy[port] || request_pending[port]) return 1'b0;
+      if (held[port].size() > 0 || request_pending[port]) return 1'b0;
     end
     return 1'b1;
+  endfunction
+
+  function automatic int first_unanswered(int port);
+    for (int k = 0; k < held[port].size(); k++) if (!held[port][k].answered) return k;
+    return -1;
   endfunction
 
   function automatic void drive_dequeue();
@@ -271,12 +313,12 @@ module tb_dequeue;
     occ_start_grant = '0;
     occ_start_empty = '0;
 
-    // requests
+    // requests, held until taken
     for (int port = 0; port < PORTS; port++) begin
-      if (!deq_stop && !busy[port] && !request_pending[port] && $urandom_range(0, 99) < 40) begin
+      if (!deq_stop && !request_pending[port] && $urandom_range(0, 99) < request_rate) begin
         int cls;
         cls = $urandom_range(0, 7);
-        if ($urandom_range(0, 99) < 80) begin
+        if ($urandom_range(0, 99) < pick_rate) begin
           for (int k = 0; k < 8; k++) begin
             if (queue_store[port*8+((cls+k)%8)].size() > 0) begin
               cls = (cls + k) % 8;
@@ -291,11 +333,13 @@ module tb_dequeue;
       s_deq_class[port*3+:3] = request_class[port];
     end
 
-    // backpressure
+    // backpressure; in stall mode the beats stop for long stretches
     for (int port = 0; port < PORTS; port++) begin
-      m_deq_ready[port] = ($urandom_range(0, 99) < 70);
-      lm_read_ready[port] = ($urandom_range(0, 99) < 60);
-      fc_dq_free_ready[port] = ((cycle / 50) % 4 == port % 4) ? 1'b0 : ($urandom_range(0, 99) < 60);
+      if (stall_mode) m_deq_ready[port] = ((cycle + port * 7) % 40 >= 30);
+      else m_deq_ready[port] = ($urandom_range(0, 99) < deq_ready_rate);
+      lm_read_ready[port] = ($urandom_range(0, 99) < read_ready_rate);
+      fc_dq_free_ready[port] = (free_ready_rate < 100 && (cycle / 50) % 4 == port % 4) ? 1'b0 :
+          ($urandom_range(0, 99) < free_ready_rate);
     end
 
     // entry returns
@@ -332,27 +376,44 @@ module tb_dequeue;
 
     // answers come in a cycle that occupancy chooses, here after a random wait
     for (int port = 0; port < PORTS; port++) begin
+      answered_last[port] = 1'b0;
       if (dq_start_req[port]) begin
+        int index;
         int queue;
+        sbm_request request;
         queue = port * 8 + dq_start_class[port*3+:3];
-        check(busy[port] && !start_seen[port], "start request outside a response");
-        check(dq_start_class[port*3+:3] == request_class[port], "start class differs from request");
-        check(
-            cycle >= request_at[port] + 2, $sformatf(
-            "port %0d start request %0d cycles after the handshake", port, cycle - request_at[port]
-            ));
-        if (cycle >= answer_at[port]) begin
-          start_seen[port] = 1'b1;
-          first_due[port]  = cycle + 2;
-          if (cycle > request_at[port] + 2) answers_late++;
-          if (queue_store[queue].size() > 0 && $urandom_range(0, 99) < grant_rate) begin
+        index = first_unanswered(port);
+        if (index < 0) begin
+          check(1'b0, $sformatf("port %0d start request with no request waiting", port));
+          continue;
+        end
+        request = held[port][index];
+        check(dq_start_class[port*3+:3] == request.cls, $sformatf(
+              "port %0d start class %0d, request %0d named %0d", port, dq_start_class[port*3+:3],
+              index, request.cls));
+        check(cycle >= request.request_at + 2, $sformatf(
+              "port %0d start request %0d cycles after the handshake", port,
+              cycle - request.request_at));
+        if (cycle >= request.answer_after) begin
+          request.answered = 1'b1;
+          request.answer_at = cycle;
+          answered_last[port] = 1'b1;
+          if (cycle > request.request_at + 2) answers_late++;
+          if (queue_store[queue].size() > 0 && $urandom_range(0, 99) < claim_rate) begin
+            // a claim takes the head in the start's cycle, which occupancy answers empty
+            forget_packet(queue_store[queue].pop_front());
+            occ_start_empty[port] = 1'b1;
+            request.empty = 1'b1;
+            request.claimed = 1'b1;
+            claimed_starts++;
+          end else if (queue_store[queue].size() > 0 && $urandom_range(0, 99) < grant_rate) begin
             occ_start_grant[port] = 1'b1;
-            response[port] = queue_store[queue].pop_front();
-            beat_index[port] = 0;
-            next_read_run[port] = 1;
+            request.packet = queue_store[queue].pop_front();
+            request.beat_index = 0;
+            request.next_read_run = 1;
           end else begin
             occ_start_empty[port] = 1'b1;
-            expect_empty[port] = 1'b1;
+            request.empty = 1'b1;
           end
         end
       end
@@ -361,47 +422,50 @@ module tb_dequeue;
 
   function automatic void observe_dequeue();
     for (int port = 0; port < PORTS; port++) begin
-      // request handshake
-      if (s_deq_valid[port] && s_deq_ready[port]) begin
-        check(!busy[port], "request taken during a response");
-        check(init_done, "request taken before initialization");
-        busy[port] = 1'b1;
-        start_seen[port] = 1'b0;
-        expect_empty[port] = 1'b0;
-        response[port] = null;
-        request_pending[port] = 1'b0;
-        request_at[port] = cycle;
-        answer_at[port] = cycle + 2 + $urandom_range(wait_min, wait_max);
-        first_due[port] = 0;
-      end
+      sbm_request front;
+      front = (held[port].size() > 0) ? held[port][0] : null;
 
-      // the first beat, packet or empty, is valid exactly two cycles after the answer
-      if (busy[port] && start_seen[port] && first_due[port] != 0) begin
-        if (cycle < first_due[port]) begin
-          check(!m_deq_valid[port], $sformatf("port %0d beat before the answer's second cycle", port
-                ));
-        end else if (cycle == first_due[port]) begin
-          check(m_deq_valid[port] && m_deq_first[port], $sformatf(
-                "port %0d first beat not valid two cycles after the answer", port));
-          if (response[port] != null && m_deq_valid[port]) begin
-            check(m_deq_cell[port*CW+:CW] == response[port].cell_list[0], "first beat cell");
-          end
-          first_due[port] = 0;
+      // ready follows the count held at the end of the cycle before
+      check(s_deq_ready[port] == (init_sampled && held[port].size() < `SBM_DEQ_REQUESTS), $sformatf(
+            "port %0d ready %0b with %0d held", port, s_deq_ready[port], held[port].size()));
+      check(m_deq_start[port] == answered_before[port], $sformatf(
+            "port %0d start flag %0b, answer in the cycle before %0b", port, m_deq_start[port],
+            answered_before[port]));
+      answered_before[port] = answered_last[port];
+
+      // the first beat is valid in max(answer + 2, last beat of the one before + 1)
+      if (front == null) begin
+        check(!m_deq_valid[port], $sformatf("port %0d beat with no request held", port));
+      end else if (!front.opened) begin
+        longint due;
+        due = 0;
+        if (front.answered) begin
+          due = front.answer_at + 2;
+          if (last_done_at[port] + 1 > due) due = last_done_at[port] + 1;
+        end
+        if (!front.answered || cycle < due) begin
+          check(!m_deq_valid[port], $sformatf("port %0d beat before its first cycle", port));
+        end else begin
+          if (cycle != due) $error("port %0d first beat expected in cycle %0d", port, due);
+          check(cycle == due && m_deq_valid[port] && m_deq_first[port], $sformatf(
+                "port %0d first beat not valid in cycle %0d", port, due));
+          if (due > front.answer_at + 2) stalled_follows++;
+          front.opened = 1'b1;
         end
       end
 
-      // entry reads
+      // entry reads belong to the packet being presented
       if (dq_read_valid[port] && lm_read_ready[port]) begin
         sbm_packet packet;
         int addr;
-        packet = response[port];
+        packet = (front != null && front.opened) ? front.packet : null;
         addr   = dq_read_addr[port*CW+:CW];
         check(!read_busy[port], "second entry read before the first returned");
         if (packet == null) begin
           check(1'b0, "entry read without a packet");
         end else begin
           int run;
-          run = next_read_run[port];
+          run = front.next_read_run;
           check(run > 0 && run < packet.runs() - 1, "entry read outside the interior runs");
           if (run < packet.runs()) check(addr == packet.run_first[run], "entry read out of order");
           check(entry_valid[addr], "entry read of a freed or unwritten cell");
@@ -409,31 +473,31 @@ module tb_dequeue;
           read_return_at[port] = cycle + $urandom_range(1, 4);
           read_data[port] = entry_ram[addr];
           read_run[port] = run;
-          next_read_run[port] = run + 1;
+          front.next_read_run = run + 1;
         end
       end
-      if (lm_read_valid[port]) begin
+      if (lm_read_valid[port] && front != null && front.packet != null) begin
         read_busy[port] = 1'b0;
-        response[port].entry_read[read_run[port]] = 1'b1;
+        front.packet.entry_read[read_run[port]] = 1'b1;
       end
 
       // beats
-      if (m_deq_valid[port] && m_deq_ready[port]) begin
+      if (m_deq_valid[port] && m_deq_ready[port] && front != null && front.opened) begin
+        bit done;
+        done = 1'b0;
         last_progress = cycle;
-        check(busy[port] && start_seen[port], "beat outside a response");
-        if (expect_empty[port]) begin
+        if (front.empty) begin
           check(m_deq_empty[port] && m_deq_first[port] && m_deq_last[port], "empty beat flags");
           check(m_deq_cell[port*CW+:CW] == 0 && m_deq_length[port*LEN_W+:LEN_W] == 0,
                 "empty beat payload");
-          busy[port] = 1'b0;
-          responses_done++;
           empty_responses++;
-        end else if (response[port] != null) begin
+          done = 1'b1;
+        end else begin
           sbm_packet packet;
           int index;
           int run;
-          packet = response[port];
-          index = beat_index[port];
+          packet = front.packet;
+          index = front.beat_index;
           run = packet.cell_run[index];
           check(!m_deq_empty[port], "data beat marked empty");
           check(m_deq_cell[port*CW+:CW] == packet.cell_list[index], $sformatf(
@@ -458,15 +522,34 @@ module tb_dequeue;
             expect_run.run = run;
             free_expect[port].push_back(expect_run);
           end
-          beat_index[port] = index + 1;
+          front.beat_index = index + 1;
           if (index + 1 == packet.cells) begin
-            busy[port] = 1'b0;
-            responses_done++;
+            packets_done[port]++;
+            done = 1'b1;
           end
-        end else begin
-          check(1'b0, "data beat before the grant");
         end
+        if (done) begin
+          void'(held[port].pop_front());
+          last_done_at[port] = cycle;
+          responses_done++;
+        end
+      end else if (m_deq_valid[port] && m_deq_ready[port]) begin
+        check(1'b0, $sformatf("port %0d beat outside a response", port));
       end
+
+      // request handshake
+      if (s_deq_valid[port] && s_deq_ready[port]) begin
+        sbm_request request;
+        check(init_sampled, "request taken before initialization");
+        if (held[port].size() > 0) overlapped_requests++;
+        request = new();
+        request.cls = request_class[port];
+        request.request_at = cycle;
+        request.answer_after = cycle + 2 + $urandom_range(wait_min, wait_max);
+        held[port].push_back(request);
+        request_pending[port] = 1'b0;
+      end
+      if (held[port].size() == `SBM_DEQ_REQUESTS) held_full_seen++;
 
       // frees
       if (dq_free_valid[port] && fc_dq_free_ready[port]) begin
@@ -498,27 +581,137 @@ module tb_dequeue;
     end
   endfunction
 
+  // a reset forgets every held request and every cell the environment gave out
+  function automatic void forget_all();
+    for (int port = 0; port < PORTS; port++) begin
+      dropped_at_reset += held[port].size();
+      held[port].delete();
+      free_expect[port].delete();
+      request_pending[port] = 1'b0;
+      read_busy[port] = 1'b0;
+      answered_before[port] = 1'b0;
+      answered_last[port] = 1'b0;
+      last_done_at[port] = -10;
+    end
+    for (int queue = 0; queue < QUEUES; queue++) queue_store[queue].delete();
+    deq_pool = new(NUM_CELLS);
+    foreach (entry_valid[k]) entry_valid[k] = 1'b0;
+  endfunction
+
   // sequencing
 
   always @(negedge clk) begin
     if (rst_n) begin
       cycle++;
-      if (!deq_stop && $urandom_range(0, 99) < 30) store_packet();
+      if (!deq_stop) begin
+        if (store_cells != 0) begin
+          for (int k = 0; k < 8; k++) store_packet($urandom_range(0, QUEUES - 1));
+        end else if ($urandom_range(0, 99) < store_rate) begin
+          store_packet($urandom_range(0, QUEUES - 1));
+        end
+      end
       drive_dequeue();
       observe_dequeue();
+    end else begin
+      cycle++;
+      s_deq_valid = '0;
+      occ_start_grant = '0;
+      occ_start_empty = '0;
+      lm_read_valid = '0;
     end
   end
+
+  always @(posedge clk) begin
+    init_sampled <= init_done;
+    reset_edges  <= rst_n ? 0 : reset_edges + 1;
+  end
+
+  // outputs during reset, from the first low edge on
+  always @(negedge clk) begin
+    if (reset_edges > 0) begin
+      check(s_deq_ready == '0 && m_deq_valid == '0 && m_deq_start == '0, "outputs during reset");
+      check(dq_start_req == '0 && dq_read_valid == '0 && dq_free_valid == '0,
+            "internal requests during reset");
+    end
+  end
+
+  task automatic run_until(int responses);
+    while (responses_done < responses) begin
+      @(negedge clk);
+      if (cycle - last_progress > 5000) begin
+        check(1'b0, "dequeue stalled");
+        return;
+      end
+    end
+  endtask
+
+  task automatic drain();
+    deq_stop = 1'b1;
+    while (!ports_quiet()) begin
+      @(negedge clk);
+      if (cycle - last_progress > 5000) begin
+        check(1'b0, "dequeue stalled while draining");
+        return;
+      end
+    end
+    repeat (READ_LATENCY + 4) @(negedge clk);
+    for (int k = 0; k < 2000; k++) begin
+      int open;
+      open = 0;
+      for (int port = 0; port < PORTS; port++) open += free_expect[port].size();
+      if (open == 0) break;
+      @(negedge clk);
+    end
+    deq_stop = 1'b0;
+  endtask
+
+  // packets a cycle per port with immediate answers and no backpressure
+  task automatic measure_rate(int cells, real floor);
+    int done_before[PORTS];
+    longint start_cycle;
+    store_cells = cells;
+    wait_min = 0;
+    wait_max = 0;
+    grant_rate = 100;
+    claim_rate = 0;
+    request_rate = 100;
+    deq_ready_rate = 100;
+    read_ready_rate = 100;
+    free_ready_rate = 100;
+    pick_rate = 100;
+    repeat (200) @(negedge clk);
+    start_cycle = cycle;
+    for (int port = 0; port < PORTS; port++) done_before[port] = packets_done[port];
+    repeat (2000) @(negedge clk);
+    for (int port = 0; port < PORTS; port++) begin
+      real rate;
+      rate = real'(packets_done[port] - done_before[port]) / real'(cycle - start_cycle);
+      $display("%0d-cell packets, port %0d: %0.3f packets a cycle", cells, port, rate);
+      check(rate >= floor, $sformatf("port %0d carries %0.3f %0d-cell packets a cycle, below %0.3f",
+                                     port, rate, cells, floor));
+    end
+    store_cells = 0;
+  endtask
+
+  task automatic default_knobs();
+    wait_min = 0;
+    wait_max = 6;
+    grant_rate = 85;
+    claim_rate = 0;
+    request_rate = 40;
+    deq_ready_rate = 70;
+    read_ready_rate = 60;
+    free_ready_rate = 60;
+    stall_mode = 1'b0;
+    store_cells = 0;
+    pick_rate = 80;
+  endtask
 
   initial begin
     deq_pool = new(NUM_CELLS);
     entry_valid = new[NUM_CELLS];
     entry_ram = new[NUM_CELLS];
-    for (int port = 0; port < PORTS; port++) begin
-      request_pending[port] = 1'b0;
-      busy[port] = 1'b0;
-      response[port] = null;
-      read_busy[port] = 1'b0;
-    end
+    forget_all();
     s_deq_valid = '0;
     s_deq_class = '0;
     m_deq_ready = '0;
@@ -542,40 +735,66 @@ module tb_dequeue;
 
   initial begin
     wait (init_done);
-    fork
-      begin
-        // answers in the first allowed cycle, then after long waits, then mixed
-        wait_min = 0;
-        wait_max = 0;
-        while (responses_done < RESPONSES / 3) @(negedge clk);
-        wait_min = 5;
-        wait_max = 40;
-        while (responses_done < 2 * RESPONSES / 3) @(negedge clk);
-        wait_min = 0;
-        wait_max = 6;
-        while (responses_done < RESPONSES) @(negedge clk);
-        deq_stop = 1'b1;
-        while (!ports_quiet()) @(negedge clk);
-        repeat (READ_LATENCY + 4) @(negedge clk);
-        for (int k = 0; k < 2000; k++) begin
-          int open;
-          open = 0;
-          for (int port = 0; port < PORTS; port++) open += free_expect[port].size();
-          if (open == 0) break;
-          @(negedge clk);
-        end
-      end
-      begin
-        forever begin
-          @(negedge clk);
-          if (cycle - last_progress > 5000) begin
-            check(1'b0, "dequeue stalled");
-            break;
-          end
-        end
-      end
-    join_any
-    disable fork;
+
+    // answers in the first allowed cycle, requests back to back
+    default_knobs();
+    wait_max = 0;
+    request_rate = 100;
+    run_until(RESPONSES / 4);
+
+    // long answer waits, four requests held
+    wait_min = 5;
+    wait_max = 40;
+    run_until(RESPONSES / 2);
+
+    // beats stopped while the next requests start
+    default_knobs();
+    request_rate = 100;
+    wait_max = 2;
+    stall_mode = 1'b1;
+    run_until(5 * RESPONSES / 8);
+
+    // starts that meet a claim on the head
+    default_knobs();
+    request_rate = 80;
+    claim_rate = 30;
+    run_until(3 * RESPONSES / 4);
+
+    // reset with requests held, started and not, and a response in progress
+    default_knobs();
+    request_rate = 100;
+    wait_max = 20;
+    deq_ready_rate = 30;
+    repeat (300) @(negedge clk);
+    begin
+      int held_total;
+      held_total = 0;
+      for (int port = 0; port < PORTS; port++) held_total += held[port].size();
+      check(held_total > PORTS, "requests held at reset");
+    end
+    rst_n <= 1'b0;
+    init_done <= 1'b0;
+    repeat (3) @(posedge clk);
+    forget_all();
+    rst_n <= 1'b1;
+    repeat (10) begin
+      @(negedge clk);
+      check(s_deq_ready == '0 && m_deq_valid == '0, "port idle after reset");
+    end
+    init_done <= 1'b1;
+    last_progress = cycle;
+
+    // mixed traffic after the reset
+    default_knobs();
+    run_until(RESPONSES);
+    drain();
+
+    // rates of one-cell and two-cell packets
+    measure_rate(1, 0.372);
+    drain();
+    measure_rate(2, 0.21);
+    drain();
+
     begin
       int open;
       int stored;
@@ -590,6 +809,11 @@ module tb_dequeue;
       check(dq_free_valid == '0, "no extra frees");
       check(empty_responses > 0 && empty_responses < responses_done, "both response kinds seen");
       check(answers_late > RESPONSES / 4, "answers after the first allowed cycle seen");
+      check(overlapped_requests > RESPONSES / 4, "requests taken while others were held");
+      check(held_full_seen > 0, "ports seen holding every request");
+      check(stalled_follows > 100, "first beats that followed a stalled response");
+      check(claimed_starts > 10, "starts that met a claim");
+      check(dropped_at_reset > PORTS, "requests dropped at reset");
     end
     deq_done = 1'b1;
   end
@@ -597,8 +821,9 @@ module tb_dequeue;
   initial begin
     wait (deq_done);
     $display(
-        "read latency %0d, %0d cells: %0d responses (%0d empty, %0d answered late), %0d packets",
-        READ_LATENCY, NUM_CELLS, responses_done, empty_responses, answers_late, packets_made);
+        "read latency %0d, %0d cells: %0d responses (%0d empty, %0d answered late, %0d after a stalled one, %0d claimed), %0d packets",
+        READ_LATENCY, NUM_CELLS, responses_done, empty_responses, answers_late, stalled_follows,
+        claimed_starts, packets_made);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_dequeue failed");
     $finish;
