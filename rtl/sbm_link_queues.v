@@ -152,6 +152,7 @@ module sbm_link_queues #(
   wire [QUEUES*CELL_W-1:0] detach_head_cell;
   wire [QUEUES*REC_W-1:0] detach_head_record;
   wire [QUEUES*REC_W-1:0] detach_read_record;
+  wire [QUEUES-1:0] keep_read = pending_reg | ~po_queue_busy;
 
   genvar q;
   generate
@@ -175,9 +176,9 @@ module sbm_link_queues #(
 
       // The next record is read as soon as the head settles, so a start on
       // a long queue finds it at hand. A walk may rewrite it, so none is read
-      // while the queue is walked.
-      assign detach_request[q] = present_reg[q] && !single && !to_tail && !fetched &&
-          !po_queue_busy[q];
+      // ahead while the queue is walked. A walk waits for a pending start,
+      // so the read for that start goes ahead under it.
+      assign detach_request[q] = present_reg[q] && !single && !to_tail && !fetched && keep_read[q];
       assign detach_addr[q*CELL_W+:CELL_W] = next;
       assign detach_apply[q] = pending_reg[q] && (single || to_tail || fetched);
       assign detach_present[q] = fetched || !single;
@@ -409,9 +410,9 @@ module sbm_link_queues #(
           (detach_present & detach_apply) | (unlink_hit_present & unlink_hit);
       pending_reg <= (pending_reg & ~detach_apply) | granted;
       // a read that meets an unlink or a walk is dropped and made again
-      detach_wait_reg <= detach_grant & ~unlink_hit & ~po_queue_busy;
+      detach_wait_reg <= detach_grant & ~unlink_hit & keep_read;
       ahead_valid_reg <= (ahead_valid_reg | detach_wait_reg) & ~detach_apply & ~unlink_hit &
-          ~po_queue_busy;
+          keep_read;
       if (splice) begin
         present_reg[splice_queue]    <= 1'b1;
         splice_seq_reg[splice_queue] <= splice_seq + 1'b1;

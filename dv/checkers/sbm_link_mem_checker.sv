@@ -292,7 +292,7 @@ module sbm_link_queues_checker #(
     a_ahead_present :
     assert property (ahead_valid_reg[queue] |-> present_reg[queue]);
     a_ahead_not_walked :
-    assert property (po_queue_busy[queue] |=> !ahead_valid_reg[queue]);
+    assert property (po_queue_busy[queue] && !pending_reg[queue] |=> !ahead_valid_reg[queue]);
     a_detach_bound :
     assert property ($rose(pending_reg[queue]) |-> ##[0:DETACH_BOUND] detach_apply[queue]);
   end

@@ -1566,18 +1566,19 @@ module tb_link_mem;
     end
 
     // a started head's first cell comes back as the new tail of its queue
-    // while the head advance still waits for its read
+    // while the head advance still waits for its read, which is held off from
+    // before the packets arrive so that it is not read ahead
     begin
       int reused;
       int late;
       ids.delete();
+      force dut.u_queues.detach_request = '0;
       send(60, 1);
       send(60, 2);
       send(60, 2);
       settle(2000);
       step(1);
       reused = packet_cells[ids[0]][0];
-      force dut.u_queues.detach_request = '0;
       occ_start_valid = '0;
       start_head(60);
       for (int i = 0; i < 40 && !free_cell[reused]; i++) step(1);
