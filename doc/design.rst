@@ -50,7 +50,7 @@ Module                    Job
 ``sbm_pushout``           Claim record FIFO, dispatch of walks to four lanes, eviction
                           events and reports, frees of evicted runs.
 ``sbm_dequeue``           Eight ``sbm_dequeue_port`` instances.
-``sbm_dequeue_port``      One egress port: request, start, beats, frees after
+``sbm_dequeue_port``      One egress port: held requests, starts, beats, frees after
                           ``READ_LATENCY``.
 ``sbm_csr``               APB4 registers, reservations, alphas, error status, interrupt.
 ``sbm_stats``             Per-queue admission, drop and push-out counters.
@@ -103,9 +103,22 @@ dequeue port captures the head registers in ``g`` and from then on owns the
 packet's runs. It reads the interior runs' entries through ``dq_read_*`` and
 takes the first and last runs from the captured registers. The head is
 advanced from the record of the next packet, which comes from the tail
-registers when that packet is the tail and from the record RAM otherwise,
-so the queue's ``lm_head_valid`` is low from ``g + 1`` for one cycle, or
-for two or more while the record is read.
+registers when that packet is the tail and from the record RAM otherwise.
+
+The record RAM read is made ahead of the start. As soon as a queue's head
+settles with a packet behind it that is not the tail, the queue requests
+that packet's record and keeps it in a read-ahead register. A start that
+finds the record there, or arriving in its pending cycle, advances the head
+at once, so ``lm_head_valid`` is low from ``g + 1`` for one cycle and the
+next start on the queue can come in ``g + 2``. The read for the new head is
+granted at the earliest in that cycle and returns in ``g + 3``, which is the
+pending cycle of a start in ``g + 2``, so starts on one queue can follow
+every two cycles while the bank grants at once. Without a read-ahead record
+the head stays hidden until the read is granted and returns. A walk may
+rewrite the record, so a read-ahead record is dropped when the queue turns
+busy with no start pending or when an unlink hits the queue, and it is read
+again afterwards. A walk waits for a pending start, so the read of that
+start goes ahead under the busy flag.
 
 The head advance tells a one-packet queue from a longer one by comparing
 both the commit numbers (``seq``) and the first cells of the head and tail
@@ -595,7 +608,8 @@ Record write queue     8                  Unlink (two records) and splice (one).
 Start bound
 ^^^^^^^^^^^
 
-A request handshaked in cycle ``s`` raises ``dq_start_req`` from ``s + 2``.
+A request handshaked in cycle ``s`` raises ``dq_start_req`` from ``s + 2``,
+or from the cycle after the answer to the request before it on the port.
 Occupancy answers empty at once when the queue has no eligible packet, and
 otherwise grants when ``lm_head_valid`` is high and the head is not named.
 It also answers empty in the cycle in which a straddler's report is
@@ -606,8 +620,10 @@ straddler is still the oldest eligible packet. The head is hidden for the
 reasons below.
 
 * Head advance ``A``. A previous start of the same queue leaves it pending.
-  Without a read the head is back two cycles after that start. With a read,
-  the queue's request is served behind at most 63 other queues of its bank.
+  When the next packet is the tail or its record was read ahead, the head is
+  back two cycles after that start. Otherwise the queue's read request is
+  made, at the latest in the pending cycle, and served behind at most 63
+  other queues of its bank, each of which has at most one read outstanding.
   Reads of a bank alternate with the walkers', and a draining bank still reads
   in at least every other cycle, because each drain cycle follows a push
   above the room limit and pushes stop while room is short. A head advance
@@ -633,7 +649,8 @@ reasons below.
   progress, and a queued walk waits for the start. A head that is named by a
   claim stays hidden in occupancy until the walk that evicts it is reported.
 
-The start bound is ``g - s <= 2 + max(A, L) + W``. ``A`` and ``L`` are
+The start bound of a request that finds its port's start stage free is
+``g - s <= 2 + max(A, L) + W``. ``A`` and ``L`` are
 bounds of the link memory (``SBM_START_HEAD_BOUND`` and
 ``SBM_START_SPLICE_BOUND``, with ``SBM_START_LINK_BOUND`` = 2 + max(A, L)). They do not
 add up, because a head advance that needs a read finds its next packet
@@ -646,6 +663,12 @@ walk in turn waits for ``po_evict_run_ready`` while its lane's run buffer is
 full. No small bound holds for ``W`` in this build. The longest waits of the top-level
 tests, several hundred cycles, are all of this kind, while the head advances
 in the same runs took at most two cycles.
+
+A request handshaked while earlier requests of its port wait for their
+starts is raised only after the last of them is answered. The splices run
+meanwhile, but each earlier start on the same queue adds a head advance, so
+the link memory's part of the wait of the fourth request is at most
+``2 + max(A, L) + 3 x A = 2,669`` cycles, plus the walks of all four.
 
 Push-out engine
 ~~~~~~~~~~~~~~~
@@ -839,8 +862,8 @@ Dequeue unit
 ======================== ======= ================= ==================================
 Signal                   Dir     Width             Meaning
 ======================== ======= ================= ==================================
-``dq_start_req``         dq>     8                 Registered, from ``s + 2`` until
-                                                   answered.
+``dq_start_req``         dq>     8                 Registered, from ``s + 2`` at the
+                                                   earliest, until answered.
 ``dq_start_class``       dq>     8x3
 ``occ_start_grant``      >dq     8                 Start granted in ``g``.
 ``occ_start_empty``      >dq     8                 Answer empty in ``g``.
@@ -851,14 +874,45 @@ Signal                   Dir     Width             Meaning
 ``fc_dq_free_ready``     >dq     8
 ======================== ======= ================= ==================================
 
-A port takes a request ``s`` only when its free queue has room for the run of
-the first beat, raises ``dq_start_req`` from ``s + 2`` and holds it until the
-answer in ``g``. The first beat, a packet's or an empty one, is valid in
-exactly ``g + 2``. Later beats follow one per cycle under ``m_deq_ready``.
-The entry of the run after the one being presented is read ahead, from the
-second run on, and the last run comes from the captured head registers. A
-run piece is freed once its last cell's handshake is ``READ_LATENCY`` cycles
-old.
+Each port holds up to ``SBM_DEQ_REQUESTS`` = 4 requests, from the request
+handshake to the handshake of the response's last beat, and registers
+``s_deq_ready`` from that count. A held request passes through three
+stages in order.
+
+=================== ======= =======================================================
+Stage               Depth   Contents
+=================== ======= =======================================================
+Request queue       4       Class of each request not yet asked for.
+Start stage         1       ``dq_start_req`` and ``dq_start_class``, registered.
+Response queue      4       Answered requests: empty flag, or the length, first,
+                            second and last cells and run counts of the head.
+=================== ======= =======================================================
+
+A request handshaked in ``s`` is in the request queue from ``s + 1`` and
+moves to the start stage when the stage is empty or answered, so
+``dq_start_req`` rises in ``s + 2`` at the earliest. The stage loads only
+from registers and the answer of the cycle, so no path runs from
+``m_deq_ready`` into occupancy. An answer in ``g`` pushes the captured head
+fields, or the empty flag, into the response queue and sets ``m_deq_start``
+for ``g + 1``.
+
+The head of the response queue is loaded into the beat register when no
+packet is open and the register is free or handshaked. That is ``g + 1``
+after an ended response, or the cycle of the previous last beat's
+handshake, so the first beat is valid in ``max(g + 2, l + 1)``. Later beats
+follow one per cycle under ``m_deq_ready``. The entry of the run after the
+one being presented is read ahead, from the second run on, and the last run
+comes from the captured head registers.
+
+A run piece is freed once its last cell's handshake is ``READ_LATENCY``
+cycles old. Beats and starts wait while ``READ_LATENCY + 2`` runs are owed
+to the free-cell manager. A first beat never waits, because its cycle is
+fixed, and each of the four held responses can load one, so the free queue
+holds ``READ_LATENCY + 6`` runs. Starts waiting for room lengthen ``g - s``
+only while ``fc_dq_free_ready`` is held low.
+
+The unit testbench checks at least 0.372 one-cell and 0.21 two-cell packets
+a cycle per port with every answer in its first cycle.
 
 Not built
 ---------
