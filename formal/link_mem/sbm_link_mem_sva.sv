@@ -702,5 +702,5 @@ bind sbm_link_mem sbm_link_mem_sva #(
     .walk_read_data       (u_queues.record_read_data),
     .detach_read          (u_queues.detach_grant),
     .detach_read_addr     (u_queues.detach_addr),
-    .detach_read_data     (u_queues.detach_head_record)
+    .detach_read_data     (u_queues.detach_read_record)
 );
