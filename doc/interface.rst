@@ -506,7 +506,8 @@ high for a class that holds packets, both when a port's requests spread over
 its classes and when one class holds all its packets. The rate counts
 non-empty responses over the cycles of the measurement.
 
-``START_WINDOW`` is a limit of the testbench, not a derived bound. The link
+``START_WINDOW`` is a limit of the testbench, not a derived bound. A start
+waits for the starts of the requests before it on its port. The link
 memory's part of a start's wait is bounded: a head advance after an earlier
 start of the queue takes at most 264 cycles, and the splice of a packet
 just committed at most 1,875. A start also waits while the queue's oldest
