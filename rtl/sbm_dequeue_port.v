@@ -170,7 +170,7 @@ module sbm_dequeue_port #(
   // requests not yet asked for
   wire request_empty;
   wire [CLASS_W-1:0] request_class;
-  // full and count are watched by the checker
+  // full is watched by the checker, and the count is not needed
   /* verilator lint_off UNUSEDSIGNAL */
   wire request_full;
   wire [HELD_W-1:0] request_count;

@@ -34,7 +34,10 @@ module sbm_dequeue_checker #(
     input logic fc_dq_free_ready,
     input logic line_out_valid,
     input logic free_full,
-    input logic free_handshake
+    input logic free_handshake,
+    input logic request_full,
+    input logic response_full,
+    input logic answer
 );
 
   localparam CW = $clog2(NUM_CELLS);
@@ -113,6 +116,12 @@ module sbm_dequeue_checker #(
     dq_start_req && !occ_start_grant && !occ_start_empty |=> dq_start_req && $stable(
       dq_start_class
   ));
+
+  request_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) request_handshake |-> !request_full);
+
+  response_queue_room :
+  assert property (@(posedge clk) disable iff (!rst_n) answer |-> !response_full);
 
   answer_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(occ_start_grant && occ_start_empty));
