@@ -38,6 +38,7 @@ module sbm_top #(
     output wire [         7:0] m_deq_last,
     output wire [       111:0] m_deq_length,
     output wire [         7:0] m_deq_empty,
+    output wire [         7:0] m_deq_start,
 
     output wire [63:0] m_queue_nonempty,
 
@@ -179,6 +180,7 @@ module sbm_top #(
   wire [                                        3:0] wr_ready;
   wire [                                        7:0] dq_deq_valid;
   wire [                                        7:0] deq_ready;
+  wire [                                        7:0] dq_deq_start;
   wire [                                        3:0] po_evict_valid;
 
   // control
@@ -199,6 +201,7 @@ module sbm_top #(
   assign wr_ready               = m_wr_ready & {4{rst_n}};
   assign m_deq_valid            = dq_deq_valid & {8{rst_n}};
   assign deq_ready              = m_deq_ready & {8{rst_n}};
+  assign m_deq_start            = dq_deq_start & {8{rst_n}};
   assign m_evict_valid          = po_evict_valid & {4{rst_n}};
 
   sbm_admit #(
@@ -431,6 +434,7 @@ module sbm_top #(
       .m_deq_last         (m_deq_last),
       .m_deq_length       (m_deq_length),
       .m_deq_empty        (m_deq_empty),
+      .m_deq_start        (dq_deq_start),
       .dq_start_req       (dq_start_req),
       .dq_start_class     (dq_start_class),
       .occ_start_grant    (occ_start_grant),
