@@ -26,6 +26,9 @@
 #define RESV_LAG 4
 #define START_BEAT 2
 #define START_WINDOW 2048
+#define DEQ_REQUESTS 4
+/* held requests and ended ones whose start the model has yet to decide */
+#define DEQ_RECORDS 16
 #define SEQ_MASK 0xffff
 
 #define HISTORY 32
@@ -112,15 +115,29 @@ struct held_eviction {
   int cells;
 };
 
+/* a request a port holds, from its handshake to its last beat's handshake */
+struct request {
+  int cycle;       /* s, the handshake */
+  int cls;
+  int start;       /* g, NONE until m_deq_start shows it */
+  int decided;     /* the start has been applied in decision cycle g */
+  int expected;    /* packet id of the start, NONE for an empty response */
+  int beat_cycle;  /* first cycle of the first beat, NONE until seen */
+  int seen;        /* packet id of the first beat, NONE for empty */
+  int ended;       /* the cycle of its last beat's handshake, NONE before */
+  int elig;        /* elig, X and cells_below of the queue in S(g-1) */
+  int beyond;
+  int below;
+};
+
+/* requests in request order, the oldest one not ended is being answered */
 struct port_state {
-  int request_valid;
-  int request_cycle;
-  int request_class;
-  int beat_valid;
-  int beat_cycle;
-  int beat_id;
-  int response;
-  int beats;
+  struct request held[DEQ_RECORDS];
+  int count;
+  int last_start;  /* g of the latest start since reset */
+  int last_end;    /* last beat handshake of the latest response since reset */
+  int response;    /* packet of the response in progress */
+  int beats;       /* its beats not yet handshaked */
 };
 
 struct setting {
@@ -702,24 +719,56 @@ static int queue_head(int queue) {
   return NONE;
 }
 
-static void start_apply(int cycle, int port, const struct port_state *state) {
-  int queue = port * CLASSES + state->request_class;
+/* ended requests leave once their starts are decided */
+static void requests_drop(struct port_state *state) {
+  int kept = 0;
+  int k;
+  for (k = 0; k < state->count; k++)
+    if (!(state->held[k].ended != NONE && state->held[k].decided)) state->held[kept++] = state->held[k];
+  state->count = kept;
+}
+
+/* the oldest request whose response has not ended, NULL for none */
+static struct request *request_answered(struct port_state *state) {
+  int k;
+  for (k = 0; k < state->count; k++)
+    if (state->held[k].ended == NONE) return &state->held[k];
+  return NULL;
+}
+
+/* held at the end of the cycle before, so a response that ends in this cycle still counts */
+static int requests_held(const struct port_state *state, int cycle) {
+  int held = 0;
+  int k;
+  for (k = 0; k < state->count; k++) held += state->held[k].ended == NONE || state->held[k].ended == cycle;
+  return held;
+}
+
+/* the first beat against the start's decision, once both are known */
+static void response_compare(int cycle, int port, const struct request *request) {
+  check(request->seen == request->expected, cycle,
+        "port %d class %d request of cycle %d started in %d: response is packet %d, expected %s %d "
+        "(elig %d, beyond %d, below %d)", port, request->cls, request->cycle, request->start, request->seen,
+        request->expected == NONE ? "empty" : "packet", request->expected, request->elig, request->beyond,
+        request->below);
+}
+
+static void start_apply(int cycle, int port, struct request *request) {
+  int queue = port * CLASSES + request->cls;
   struct sbm_decide_queue *counts = &model->state.queue[queue];
   int head = queue_head(queue);
   int expected = NONE;
-  int seen = state->beat_id;
 
   if (head != NONE && counts->elig > 0) {
     const struct packet *packet = &model->packets[head];
     if (counts->beyond == 0 || packet->cells <= counts->cells_below) expected = head;
   }
-  check(cycle >= state->request_cycle + DECISION_DELAY, cycle,
-        "port %d first beat in cycle %d, start before request cycle %d + 2", port, cycle + START_BEAT,
-        state->request_cycle);
-  check(seen == (expected == NONE ? NONE : model->packets[expected].id), cycle,
-        "port %d class %d response is packet %d, expected %s %d (elig %d, beyond %d, below %d)", port,
-        state->request_class, seen, expected == NONE ? "empty" : "packet",
-        expected == NONE ? NONE : model->packets[expected].id, counts->elig, counts->beyond, counts->cells_below);
+  request->decided = 1;
+  request->expected = expected == NONE ? NONE : model->packets[expected].id;
+  request->elig = counts->elig;
+  request->beyond = counts->beyond;
+  request->below = counts->cells_below;
+  if (request->beat_cycle != NONE) response_compare(cycle, port, request);
 
   if (model->pressed_cycle[queue] >= cycle - 1) model->counts[SBM_COUNT_START_CLAIM_MEETINGS]++;
   model->started_cycle[queue] = cycle;
@@ -1071,12 +1120,11 @@ static void cycle_process(int cycle) {
   lag_apply(cycle);
   for (p = 0; p < PORTS; p++) {
     struct port_state *state = &model->ports[p];
-    if (state->beat_valid && state->beat_cycle - START_BEAT == cycle) {
-      if (!state->request_valid) fail(cycle, "port %d response without a request", p);
-      else start_apply(cycle, p, state);
-      state->beat_valid = 0;
-      state->request_valid = 0;
-    }
+    int k;
+    for (k = 0; k < state->count; k++)
+      if (state->held[k].start != NONE && state->held[k].start == cycle && !state->held[k].decided)
+        start_apply(cycle, p, &state->held[k]);
+    requests_drop(state);
   }
   arrivals_decide(cycle);
   events_apply(cycle);
@@ -1190,6 +1238,11 @@ void sbm_model_reset(void) {
   model->claimed_head = 0;
   model->claimed_count = 0;
   memset(model->ports, 0, sizeof model->ports);
+  for (k = 0; k < PORTS; k++) {
+    model->ports[k].last_start = NONE - 1000;
+    model->ports[k].last_end = NONE;
+    model->ports[k].response = NONE;
+  }
   model->setting_count = 0;
   for (k = 0; k < HISTORY; k++) model->history[k].cycle = NONE - 1000;
   model->last = NONE - 1000;
@@ -1333,41 +1386,104 @@ void sbm_model_address(int cycle, int id, int cell, int last) {
 
 void sbm_model_request(int cycle, int port, int cls) {
   struct port_state *state;
+  struct request *request;
   if (!model) return;
   if (port < 0 || port >= PORTS || cls < 0 || cls >= CLASSES) {
     fail(cycle, "request on port %d class %d out of range", port, cls);
     return;
   }
   state = &model->ports[port];
-  check(!state->request_valid, cycle, "port %d takes a request while one is open", port);
-  check(state->beats == 0, cycle,
-        "port %d takes a request while its response has %d beats left", port, state->beats);
-  state->request_valid = 1;
-  state->request_cycle = cycle;
-  state->request_class = cls;
+  if (requests_held(state, cycle) >= DEQ_REQUESTS || state->count >= DEQ_RECORDS) {
+    fail(cycle, "port %d takes a request while it holds %d", port, requests_held(state, cycle));
+    return;
+  }
+  request = &state->held[state->count++];
+  request->cycle = cycle;
+  request->cls = cls;
+  request->start = NONE;
+  request->decided = 0;
+  request->expected = NONE;
+  request->beat_cycle = NONE;
+  request->seen = NONE;
+  request->ended = NONE;
+}
+
+/* m_deq_start in cycle g + 1 starts the oldest request not yet started */
+void sbm_model_start(int cycle, int port) {
+  struct port_state *state;
+  struct request *request = NULL;
+  int start = cycle - 1;
+  int k;
+  if (!model) return;
+  if (port < 0 || port >= PORTS) {
+    fail(cycle, "start on port %d out of range", port);
+    return;
+  }
+  state = &model->ports[port];
+  for (k = 0; k < state->count; k++) {
+    if (state->held[k].start == NONE) {
+      request = &state->held[k];
+      break;
+    }
+  }
+  if (!request) {
+    fail(cycle, "port %d start in cycle %d without a request waiting to start", port, start);
+    return;
+  }
+  check(start >= request->cycle + DECISION_DELAY && start <= request->cycle + START_WINDOW, cycle,
+        "port %d start in cycle %d of the request of cycle %d, outside cycles %d to %d", port, start,
+        request->cycle, request->cycle + DECISION_DELAY, request->cycle + START_WINDOW);
+  check(start > state->last_start, cycle, "port %d start in cycle %d after a start in cycle %d", port, start,
+        state->last_start);
+  request->start = start;
+  state->last_start = start;
+}
+
+/* the first beat of a response must come in max(g + 2, l + 1) */
+static int first_beat_due(const struct port_state *state, const struct request *request) {
+  int due = request->start + START_BEAT;
+  if (state->last_end != NONE) due = max_int(due, state->last_end + 1);
+  return due;
 }
 
 void sbm_model_first_beat(int cycle, int port, int id) {
   struct port_state *state;
+  struct request *request;
   if (!model) return;
   if (port < 0 || port >= PORTS) {
     fail(cycle, "first beat on port %d out of range", port);
     return;
   }
   state = &model->ports[port];
-  if (!state->request_valid || state->beat_valid) {
-    fail(cycle, "port %d first beat without an open request", port);
+  request = request_answered(state);
+  if (!request || request->beat_cycle != NONE) {
+    fail(cycle, "port %d first beat without a request waiting for its response", port);
     return;
   }
-  state->beat_valid = 1;
-  state->beat_cycle = cycle;
-  state->beat_id = id;
+  if (request->start == NONE) {
+    fail(cycle, "port %d first beat of the request of cycle %d, which has not started", port, request->cycle);
+    return;
+  }
+  check(cycle == first_beat_due(state, request), cycle,
+        "port %d first beat in cycle %d, expected %d (start %d, last beat of the response before %d)", port,
+        cycle, first_beat_due(state, request), request->start, state->last_end);
+  request->beat_cycle = cycle;
+  request->seen = id;
+  if (request->decided) response_compare(cycle, port, request);
   state->response = id;
   state->beats = 0;
   if (id != NONE) {
     int index = packet_find(id);
     state->beats = index == NONE ? 0 : model->packets[index].cells;
   }
+}
+
+static void response_end(int cycle, struct port_state *state) {
+  struct request *request = request_answered(state);
+  if (request) request->ended = cycle;
+  state->last_end = cycle;
+  state->response = NONE;
+  state->beats = 0;
 }
 
 void sbm_model_beat(int cycle, int port, int id) {
@@ -1378,14 +1494,28 @@ void sbm_model_beat(int cycle, int port, int id) {
     return;
   }
   state = &model->ports[port];
-  check(id != NONE && id == state->response && state->beats > 0, cycle,
+  if (!request_answered(state) || request_answered(state)->beat_cycle == NONE) {
+    fail(cycle, "port %d beat handshake without a response", port);
+    return;
+  }
+
+  /* the one beat of an empty response */
+  if (id == NONE) {
+    check(state->response == NONE, cycle, "port %d empty beat in the response of packet %d", port,
+          state->response);
+    response_end(cycle, state);
+    return;
+  }
+
+  check(id == state->response && state->beats > 0, cycle,
         "port %d beat of packet %d, the response is %d with %d beats left", port, id, state->response, state->beats);
   if (state->beats > 0) state->beats--;
   event_add(cycle + model->read_latency + FREE_DELAY - 1, EVENT_FREE, 0, NONE, 1);
-  if (state->beats == 0 && id != NONE) {
+  if (state->beats == 0) {
     int index = packet_find(id);
     if (index != NONE && model->packets[index].state == STARTED) packet_remove(index);
     else if (index != NONE) model->packets[index].delivered = 1;
+    response_end(cycle, state);
   }
 }
 
@@ -1417,12 +1547,28 @@ int sbm_model_tick(int cycle) {
   deadline_check(cycle);
   evictions_match(cycle);
 
+  /* a start shows a cycle after it, and the oldest response's first beat is due exactly */
   for (p = 0; p < PORTS; p++) {
     struct port_state *state = &model->ports[p];
-    if (state->request_valid && !state->beat_valid && cycle - START_BEAT > state->request_cycle + START_WINDOW) {
-      check(0, cycle, "port %d request of cycle %d has no first beat by cycle %d", p, state->request_cycle,
-            state->request_cycle + START_WINDOW + START_BEAT);
-      state->request_valid = 0;
+    int k;
+    for (k = 0; k < state->count; k++) {
+      struct request *request = &state->held[k];
+      if (request->start != NONE) continue;
+      if (cycle - 1 > request->cycle + START_WINDOW) {
+        check(0, cycle, "port %d request of cycle %d not started by cycle %d", p, request->cycle,
+              request->cycle + START_WINDOW);
+        request->start = request->cycle + START_WINDOW;
+      }
+      break;
+    }
+    {
+      struct request *request = request_answered(state);
+      if (request && request->start != NONE && request->beat_cycle == NONE &&
+          cycle >= first_beat_due(state, request)) {
+        check(0, cycle, "port %d request of cycle %d started in %d has no first beat in cycle %d", p,
+              request->cycle, request->start, first_beat_due(state, request));
+        response_end(cycle, state);
+      }
     }
   }
   {

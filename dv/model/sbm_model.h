@@ -37,9 +37,11 @@ void sbm_model_verdict(int cycle, int pipe, int id, int code, int victim_port,
 void sbm_model_address(int cycle, int id, int cell, int last);
 /* s_deq handshake */
 void sbm_model_request(int cycle, int port, int cls);
+/* m_deq_start high, for the start in the cycle before */
+void sbm_model_start(int cycle, int port);
 /* first cycle the response's first beat is valid, id -1 for an empty one */
 void sbm_model_first_beat(int cycle, int port, int id);
-/* each non-empty beat handshake */
+/* each beat handshake, id -1 for the beat of an empty response */
 void sbm_model_beat(int cycle, int port, int id);
 void sbm_model_evict(int cycle, int lane, int queue, int first_cell,
                      int cells);

@@ -102,12 +102,19 @@ static int load_one(int port, int cls, int cells) {
 
 static void evict(int lane, int id) { sbm_model_evict(now, lane, queue_of[id], first_cell_of[id], cells_of_id[id]); }
 
+/* m_deq_start of a start in now - 2, then the first beat in now, taken at once when empty */
+static void first_beat(int port, int id) {
+  sbm_model_start(now - 1, port);
+  sbm_model_first_beat(now, port, id);
+  if (id < 0) sbm_model_beat(now, port, -1);
+}
+
 /* a request in cycle now answered with its first beat in cycle now + delay */
 static void dequeue(int port, int cls, int delay, int id) {
   int k;
   sbm_model_request(now, port, cls);
   tick_to(now + delay);
-  sbm_model_first_beat(now, port, id);
+  first_beat(port, id);
   if (id < 0) return;
   for (k = 0; k < cells_of_id[id]; k++) {
     sbm_model_beat(now, port, id);
@@ -318,7 +325,7 @@ static void test_start_claim(int order) {
   if (order >= 0) verdict(0, arrival, DROP_POLICY, 0, 0);
   else verdict(0, arrival, ADMIT_PUSHOUT, 1, 0);
   tick_to(request + 4);
-  sbm_model_first_beat(now, 1, order < 0 ? -1 : ids[0]);
+  first_beat(1, order < 0 ? -1 : ids[0]);
   if (order < 0) evict(0, ids[0]);
   expect_value(finish(), 0, order == 0 ? "start and claim in one cycle, the start wins"
                                        : order > 0 ? "start then claim, the arrival is dropped"
@@ -365,7 +372,7 @@ static void test_beyond(int variant) {
   /* the head cannot start while it straddles */
   sbm_model_request(now, 1, 0);
   tick_to(now + 4);
-  sbm_model_first_beat(now, 1, variant == 1 ? ids[0] : -1);
+  first_beat(1, variant == 1 ? ids[0] : -1);
   tick_to(now + 1);
   evict(0, ids[1]);
   tick_to(now + 1);
@@ -435,13 +442,13 @@ static void test_straddler_blocks(int wrong) {
   e = now;
   evict(0, ids[0]);
   tick_to(e + 3);
-  sbm_model_first_beat(now, 1, wrong ? small : -1);
+  first_beat(1, wrong ? small : -1);
   tick_to(now + 1);
 
   /* the region has ended in S(e + 1), the small packet starts */
   sbm_model_request(now, 1, 0);
   tick_to(now + 4);
-  sbm_model_first_beat(now, 1, small);
+  first_beat(1, small);
   sbm_model_beat(now, 1, small);
   if (wrong) {
     expect(finish() != 0, "straddler: a start above the region in e + 1 is rejected");
@@ -547,7 +554,7 @@ static void test_commit_timing(int early) {
   verdict(0, id, ADMIT, 0, 0);
   deliver(id);
   tick_to(now + (early ? 3 : 4));
-  sbm_model_first_beat(now, 4, id);
+  first_beat(4, id);
   sbm_model_beat(now, 4, id);
   tick_to(now + 1);
   sbm_model_beat(now, 4, id);
@@ -571,7 +578,7 @@ static void test_free_and_resv(void) {
   id = load_one(0, 0, 3);
   sbm_model_request(now, 0, 0);
   tick_to(now + 4);
-  sbm_model_first_beat(now, 0, id);
+  first_beat(0, id);
   h = now;
   sbm_model_beat(now, 0, id);
   tick_to(now + 1);
@@ -683,7 +690,7 @@ static void test_start_checks(void) {
   id = load_one(2, 5, 4);
   sbm_model_request(now, 2, 5);
   tick_to(now + 3);
-  sbm_model_first_beat(now, 2, id);
+  first_beat(2, id);
   tick_to(now + 3);
   expect(errors != 0, "start: first beat before s + 4 rejected");
 
@@ -691,7 +698,7 @@ static void test_start_checks(void) {
   id = load_one(2, 5, 4);
   sbm_model_request(now, 2, 5);
   tick_to(now + 4);
-  sbm_model_first_beat(now, 2, -1);
+  first_beat(2, -1);
   tick_to(now + 3);
   expect(errors != 0, "start: empty response with a packet to start rejected");
 
@@ -705,6 +712,105 @@ static void test_start_checks(void) {
   id = load_one(2, 5, 4);
   dequeue(2, 5, 2050, id);
   expect_value(finish(), 0, "start: response at g = s + 2048 accepted");
+}
+
+/*
+  Four one-cell requests on port 3 in s to s + 3, started in s + 2 to s + 5.
+  Response 1 is held back until s + 8, so response 2 follows in s + 9.
+  Variants: 1 a fifth request while four are held, 2 response 2 a cycle
+  late, 3 a second start in one cycle, 4 a reset that drops the requests.
+*/
+static void test_held_requests(int variant) {
+  int ids[4];
+  int s;
+  int k;
+  begin(256, 1);
+  for (k = 0; k < 4; k++) ids[k] = load_one(3, 2, 1);
+  s = now;
+  for (k = 0; k < 4; k++) {
+    sbm_model_request(now, 3, 2);
+    if (k == 3) sbm_model_start(now, 3);
+    tick_to(now + 1);
+  }
+  if (variant == 1) sbm_model_request(now, 3, 2);
+  sbm_model_start(now, 3);
+  sbm_model_first_beat(now, 3, ids[0]);
+  sbm_model_beat(now, 3, ids[0]);
+  if (variant == 3) sbm_model_start(now, 3);
+  tick_to(now + 1);
+  sbm_model_start(now, 3);
+  sbm_model_first_beat(now, 3, ids[1]);
+  tick_to(now + 1);
+  if (variant != 3) sbm_model_start(now, 3);
+  if (variant == 4) {
+    sbm_model_reset();
+    tick_to(s + 9);
+    sbm_model_first_beat(now, 3, ids[2]);
+    tick_to(now + 1);
+    expect(errors != 0, "held requests: a first beat after a reset dropped the requests is rejected");
+    return;
+  }
+  tick_to(s + 8);
+  sbm_model_beat(now, 3, ids[1]);
+  tick_to(now + (variant == 2 ? 2 : 1));
+  sbm_model_first_beat(now, 3, ids[2]);
+  sbm_model_beat(now, 3, ids[2]);
+  tick_to(now + 1);
+  sbm_model_first_beat(now, 3, ids[3]);
+  sbm_model_beat(now, 3, ids[3]);
+  if (variant == 1) {
+    expect(finish() != 0, "held requests: a fifth request is rejected");
+    return;
+  }
+  if (variant == 2) {
+    expect(finish() != 0, "held requests: a first beat after l + 1 is rejected");
+    return;
+  }
+  if (variant == 3) {
+    expect(finish() != 0, "held requests: two starts in one cycle are rejected");
+    return;
+  }
+  expect_value(finish(), 0, "held requests: four held, starts a cycle apart, first beats in max(g + 2, l + 1)");
+  expect_value(sbm_model_count(SBM_COUNT_STARTS), 4, "held requests: four started");
+}
+
+/*
+  Request B's start in g is decided on S(g - 1), however late its first beat
+  comes: a packet committed in g is not its response, even when the first beat
+  waits for a three-cell response ahead of it until g + 6.
+*/
+static void test_late_first_beat(int wrong) {
+  int a;
+  int b;
+  int t;
+  begin(256, 1);
+  a = load_one(3, 2, 3);
+  t = now;
+  b = descriptor(0, 3, 5, 1);
+  tick_to(t + 1);
+  sbm_model_request(now, 3, 2);
+  tick_to(t + 2);
+  sbm_model_request(now, 3, 5);
+  tick_to(t + 4);
+  sbm_model_start(now, 3);
+  verdict(0, b, ADMIT, 0, 0);
+  deliver(b);
+  tick_to(t + 5);
+  sbm_model_start(now, 3);
+  sbm_model_first_beat(now, 3, a);
+  sbm_model_beat(now, 3, a);
+  tick_to(t + 7);
+  sbm_model_beat(now, 3, a);
+  tick_to(t + 9);
+  sbm_model_beat(now, 3, a);
+  tick_to(t + 10);
+  sbm_model_first_beat(now, 3, wrong ? b : -1);
+  sbm_model_beat(now, 3, wrong ? b : -1);
+  if (wrong) {
+    expect(finish() != 0, "late first beat: a packet committed in g is rejected");
+    return;
+  }
+  expect_value(finish(), 0, "late first beat: empty on S(g - 1), first beat in l + 1");
 }
 
 /* SBM-DT */
@@ -1363,10 +1469,12 @@ static void sim_addresses(int cycle) {
 static void sim_dequeue(int cycle, int rate) {
   int port;
   for (port = 0; port < 8; port++) {
+    if (sim.start_cycle[port] >= 0 && sim.start_cycle[port] + 1 == cycle) sbm_model_start(cycle, port);
     if (sim.start_cycle[port] >= 0 && sim.start_cycle[port] + 2 == cycle) {
       int id = sim.response[port];
       sbm_model_first_beat(cycle, port, id);
       if (id < 0) {
+        sbm_model_beat(cycle, port, -1);
         sim.request[port] = -1;
         sim.start_cycle[port] = -1;
         continue;
@@ -1647,6 +1755,13 @@ int main(void) {
   test_eviction_checks();
   test_eviction_deadline();
   test_start_checks();
+  test_held_requests(0);
+  test_held_requests(1);
+  test_held_requests(2);
+  test_held_requests(3);
+  test_held_requests(4);
+  test_late_first_beat(0);
+  test_late_first_beat(1);
   test_dt();
   test_reset();
   test_track_refill(0);
