@@ -124,7 +124,7 @@ task automatic test_start_claim_meeting();
       directed_deq[1].push_back(0);
     end
     wait_port_idle(1);
-    start = deq_offer_cycle[1] - 2;
+    start = deq_start_cycle[1];
     response = deq_first_id[1];
     wait_ingress_idle();
     settle();

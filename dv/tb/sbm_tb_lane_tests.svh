@@ -621,7 +621,7 @@ task automatic test_start_claim_consecutive();
           end
           wait_port_idle(1);
           request = deq_request_cycle[1];
-          start = deq_offer_cycle[1] - 2;
+          start = deq_start_cycle[1];
           response = deq_first_id[1];
           wait_ingress_idle();
           lane_wait_evictions("consecutive");
@@ -804,7 +804,7 @@ task automatic test_walk_meets_dequeue();
       // the head either started before the claims or was evicted and never started
       for (int p = 0; p < 4; p++) begin
         int request = deq_request_cycle[p];
-        int start = deq_offer_cycle[p] - 2;
+        int start = deq_start_cycle[p];
         int response = deq_first_id[p];
         sbm_packet head = packets[heads[p]];
         string what = $sformatf("walk meets dequeue %s, offset %0d, port %0d", names[variant],
@@ -987,7 +987,7 @@ always @(negedge clk) begin
       admitted[q] = 0;
     end
     for (int j = 0; j < NUM_PORTS; j++)
-      if (deq_offer_cycle[j] == cycle && deq_first_id[j] > 0)
+      if (deq_offer_cycle[j] == cycle && deq_start_cycle[j] == decision && deq_first_id[j] > 0)
         start_cells[j*8+deq_class_of[j]] += packets[deq_first_id[j]].cells;
     for (int id = lr_next_id[(cycle-5+8)%8]; id < lr_next_id[(cycle-4+8)%8]; id++)
       if (packets.exists(id) && (packets[id].code == ADMIT || packets[id].code == ADMIT_PUSHOUT))
@@ -1077,6 +1077,9 @@ task automatic test_lanes_random();
   events_before = evict_events;
   for (int p = 0; p < NUM_PIPES; p++) wr_ready_percent[p] = 100;
   for (int j = 0; j < NUM_PORTS; j++) deq_ready_percent[j] = 100;
+
+  // one request at a time, so that every first beat comes two cycles after its start
+  deq_single = 1;
   deq_random = 1;
   target_load = 100;
   target_source = 1;
@@ -1115,6 +1118,7 @@ task automatic test_lanes_random();
   lr_measure = 0;
   verdicts_four = lr_four_victim_queues;
   target_stop_source();
+  deq_single = 0;
   target_classes.delete();
   for (int j = 0; j < NUM_PORTS; j++) wait_port_idle(j);
   lane_wait_evictions("lanes random");

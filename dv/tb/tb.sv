@@ -17,6 +17,7 @@ module tb #(
   localparam int VERDICT_LATENCY = 4;
   localparam int VERDICT_WINDOW = 8;
   localparam int START_WINDOW = 2048;
+  localparam int DEQ_REQUESTS = 4;
   localparam int EVICT_WINDOW = 608336 + 3712 * (NUM_CELLS - 1);
   localparam int REPORT_DELAY = 2;
   localparam int CONFIG_DELAY = 2;
@@ -123,6 +124,10 @@ module tb #(
     input int port,
     input int cls
   );
+  import "DPI-C" function void sbm_model_start(
+    input int cycle,
+    input int port
+  );
   import "DPI-C" function void sbm_model_first_beat(
     input int cycle,
     input int port,
@@ -214,6 +219,7 @@ module tb #(
   wire  [         NUM_PORTS-1:0] m_deq_last;
   wire  [      NUM_PORTS*14-1:0] m_deq_length;
   wire  [         NUM_PORTS-1:0] m_deq_empty;
+  wire  [         NUM_PORTS-1:0] m_deq_start;
   wire  [        NUM_QUEUES-1:0] m_queue_nonempty;
   wire  [         NUM_PIPES-1:0] m_evict_valid;
   wire  [       NUM_PIPES*6-1:0] m_evict_queue;
@@ -263,6 +269,7 @@ module tb #(
       .m_deq_last            (m_deq_last),
       .m_deq_length          (m_deq_length),
       .m_deq_empty           (m_deq_empty),
+      .m_deq_start           (m_deq_start),
       .m_queue_nonempty      (m_queue_nonempty),
       .m_evict_valid         (m_evict_valid),
       .m_evict_queue         (m_evict_queue),
@@ -406,6 +413,17 @@ module tb #(
   int deq_offer_cycle[NUM_PORTS];
   bit deq_offered[NUM_PORTS];
   int deq_first_id[NUM_PORTS];
+  int deq_start_cycle[NUM_PORTS];
+
+  // requests a port holds, from the handshake to the last beat's handshake, oldest first
+  int deq_held_class[NUM_PORTS][$];
+  int deq_held_cycle[NUM_PORTS][$];
+  int deq_held_start[NUM_PORTS][$];
+  int deq_started[NUM_PORTS];
+
+  // a beat not taken must be offered again unchanged
+  bit deq_beat_held[NUM_PORTS];
+  logic [CELL_W+17-1:0] deq_beat_fields[NUM_PORTS];
   int verdict_latency_min = 0;
   int verdict_latency_max = 0;
   int verdicts_seen = 0;
@@ -436,6 +454,7 @@ module tb #(
   int wr_ready_percent[NUM_PIPES];
   int deq_ready_percent[NUM_PORTS];
   bit deq_random = 0;
+  bit deq_single = 0;  // random requests only to a port that holds none
   int deq_load = 0;
   bit deq_busy[NUM_PORTS];
   int deq_class_of[NUM_PORTS];
@@ -477,6 +496,11 @@ module tb #(
       deq_offered[j] = 0;
       deq_packet[j] = null;
       deq_beat[j] = 0;
+      deq_held_class[j].delete();
+      deq_held_cycle[j].delete();
+      deq_held_start[j].delete();
+      deq_started[j] = 0;
+      deq_beat_held[j] = 0;
     end
   endfunction
 
@@ -624,17 +648,57 @@ module tb #(
     sbm_model_first_beat(cycle, port, pkt.id);
   endfunction
 
+  // the oldest held request is the one being answered
+  function automatic void end_response(int port);
+    void'(deq_held_class[port].pop_front());
+    void'(deq_held_cycle[port].pop_front());
+    void'(deq_held_start[port].pop_front());
+    if (deq_started[port] > 0) deq_started[port]--;
+    deq_offered[port] = 0;
+    deq_packet[port] = null;
+    deq_busy[port] = deq_held_class[port].size() != 0;
+    if (deq_busy[port]) deq_class_of[port] = deq_held_class[port][0];
+  endfunction
+
+  // ready in cycle t exactly when the sweep has ended and fewer than DEQ_REQUESTS requests
+  // are held at the end of cycle t - 1
+  function automatic void check_deq_ready();
+    for (int j = 0; j < NUM_PORTS; j++) begin
+      bit expected = desc_ready_cycle >= 0 && deq_held_class[j].size() < DEQ_REQUESTS;
+      if (s_deq_ready[j] !== expected)
+        check(0, $sformatf("port %0d s_deq_ready %b with %0d requests held, expected %b", j,
+                           s_deq_ready[j], deq_held_class[j].size(), expected));
+    end
+  endfunction
+
   task automatic sample_dequeue();
     for (int j = 0; j < NUM_PORTS; j++) begin
+      logic [CELL_W+17-1:0] fields = {m_deq_cell[j*CELL_W+:CELL_W], m_deq_length[j*14+:14],
+                                      m_deq_first[j], m_deq_last[j], m_deq_empty[j]};
+      if (deq_beat_held[j])
+        check(m_deq_valid[j] && fields == deq_beat_fields[j], $sformatf(
+              "port %0d beat not taken in the cycle before is withdrawn or changed", j));
+      deq_beat_held[j] = m_deq_valid[j] && !m_deq_ready[j];
+      deq_beat_fields[j] = fields;
+
+      // m_deq_start in g + 1 starts the oldest held request not yet started
+      if (m_deq_start[j]) begin
+        sbm_model_start(cycle, j);
+        if (deq_started[j] < deq_held_start[j].size()) begin
+          deq_held_start[j][deq_started[j]] = cycle - 1;
+          deq_started[j]++;
+        end
+      end
+
       if (m_deq_valid[j] && !deq_busy[j])
         check(0, $sformatf("dequeue valid on port %0d without a request", j));
 
-      // the start was granted two cycles before its first beat is valid
       if (m_deq_valid[j] && deq_busy[j] && !deq_offered[j]) begin
         deq_offered[j] = 1;
         deq_offer_cycle[j] = cycle;
-        if (cycle - deq_request_cycle[j] > first_beat_latency_max)
-          first_beat_latency_max = cycle - deq_request_cycle[j];
+        deq_start_cycle[j] = deq_held_start[j][0];
+        if (cycle - deq_held_cycle[j][0] > first_beat_latency_max)
+          first_beat_latency_max = cycle - deq_held_cycle[j][0];
         deq_packet[j] = null;
         check(m_deq_first[j], $sformatf("port %0d response does not begin with first", j));
         if (m_deq_empty[j]) begin
@@ -656,16 +720,13 @@ module tb #(
         if (deq_first_id[j] < 0) begin
           check(m_deq_empty[j] && first && last && address == 0 && length == 0, $sformatf(
                 "port %0d empty response needs empty, first, last, cell 0 and length 0", j));
-          deq_busy[j] = 0;
-          deq_offered[j] = 0;
+          sbm_model_beat(cycle, j, -1);
+          end_response(j);
           continue;
         end
         if (pkt == null) begin
           // the first beat named no queued packet, already reported
-          if (last) begin
-            deq_busy[j] = 0;
-            deq_offered[j] = 0;
-          end
+          if (last) end_response(j);
           continue;
         end
         sbm_model_beat(cycle, j, pkt.id);
@@ -693,9 +754,7 @@ module tb #(
           end
           deq_beat[j]++;
           if (last || deq_beat[j] >= pkt.cells) begin
-            deq_busy[j] = 0;
-            deq_offered[j] = 0;
-            deq_packet[j] = null;
+            end_response(j);
             deliveries++;
           end
         end
@@ -817,17 +876,19 @@ module tb #(
   task automatic sample_requests();
     for (int j = 0; j < NUM_PORTS; j++) begin
       if (s_deq_valid[j] && s_deq_ready[j]) begin
-        check(!deq_busy[j], $sformatf(
-              "port %0d takes a request while the response to its request of cycle %0d is pending",
-              j, deq_request_cycle[j]));
+        int cls = s_deq_class[j*3+:3];
+        if (!deq_busy[j]) begin
+          deq_offered[j] = 0;
+          deq_packet[j] = null;
+          deq_class_of[j] = cls;
+        end
         deq_busy[j] = 1;
-        deq_offered[j] = 0;
-        deq_packet[j] = null;
-        deq_class_of[j] = s_deq_class[j*3+:3];
+        deq_held_class[j].push_back(cls);
+        deq_held_cycle[j].push_back(cycle);
+        deq_held_start[j].push_back(-1);
         deq_request_cycle[j] = cycle;
-        deq_offer_cycle[j] = -1;
         note_progress();
-        sbm_model_request(cycle, j, deq_class_of[j]);
+        sbm_model_request(cycle, j, cls);
       end
     end
   endtask
@@ -862,7 +923,8 @@ module tb #(
 
   task automatic check_reset_outputs();
     check(s_desc_ready == 0 && s_deq_ready == 0 && m_verdict_valid == 0 && m_wr_valid == 0 &&
-          m_deq_valid == 0 && m_evict_valid == 0, "valid or ready output high in reset");
+          m_deq_valid == 0 && m_evict_valid == 0 && m_deq_start == 0,
+          "valid or ready output high in reset");
   endtask
 
   function automatic void dump_state();
@@ -924,7 +986,7 @@ module tb #(
         if (directed_deq[j].size() != 0) begin
           cls = directed_deq[j].pop_front();
           offer = 1;
-        end else if (deq_random && $urandom_range(99) < deq_load) begin
+        end else if (deq_random && !(deq_single && deq_busy[j]) && $urandom_range(99) < deq_load) begin
           cls = draw_deq_class(j);
           offer = 1;
         end
@@ -957,6 +1019,7 @@ module tb #(
       if (s_desc_ready[0]) desc_ready_cycles++;
       sample_reads();
       sample_evictions();
+      check_deq_ready();
       sample_dequeue();
       sample_verdicts();
       sample_addresses();
