@@ -24,6 +24,12 @@ run and drives it as the neighbours of the block would.
   classes) and take ``m_deq`` beats under random backpressure. Each cell is
   read ``READ_LATENCY`` cycles after its beat and compared with the pattern
   written for that packet and index.
+* The testbench keeps the requests that each port holds, in request order,
+  from the handshake to the handshake of the last beat. In every cycle
+  ``s_deq_ready`` must be high exactly when the sweep has ended and fewer
+  than ``DEQ_REQUESTS`` requests were held at the end of the cycle before.
+  ``m_deq_start`` marks the oldest request not yet started, and a beat that
+  is not taken must stay valid and unchanged in the next cycle.
 * A scoreboard keeps the owner of every cell (free, in flight, queued, being
   read). An address given out on ``m_wr`` must be free and not read in the
   last ``READ_LATENCY`` cycles. A response must start a packet queued on its
@@ -58,9 +64,15 @@ every event that a decision cycle needs is known. It checks the following.
 
 * Each verdict exactly (code, victim port and victim class), in the cycle
   ``VERDICT_LATENCY`` after its descriptor.
-* Each first beat against the start rule, decided on the state before the
-  grant cycle ``g`` (the first-beat cycle less two). This includes the wait
-  on a named head and the empty answer near a claimed region.
+* Each start against the start rule, decided on ``S(g-1)`` for the start
+  cycle ``g`` that ``m_deq_start`` shows in ``g + 1``, however late the first
+  beat comes. This includes the wait on a named head and the empty answer
+  near a claimed region. A start must fall in ``s + 2`` to ``s +
+  START_WINDOW`` of its request and after the port's previous start.
+* Each first beat against its start's decision, in exactly cycle
+  ``max(g + 2, l + 1)``, where ``l`` is the last beat's handshake of the
+  port's previous response. A port may hold at most ``DEQ_REQUESTS``
+  requests, and a reset drops them.
 * Each eviction against the set of packets that the claims of its queue
   must evict, each exactly once and never in the cycle of its claim's
   verdict. At the end of the test no expected eviction may be missing.
@@ -849,6 +861,10 @@ Known weaknesses
   address. It checks that an address is free at its handshake, not in the
   first cycle it is presented, and it compares ``PUSHOUTS``, ``MALFORMED``
   and ``ERR_STATUS[0]`` with the port events only after traffic stops.
+* ``lanes_random`` asks a port for a new request only when it holds none,
+  because its own account of the starts of each decision cycle needs the
+  first beat two cycles after the start. Several held requests are reached
+  by the other random runs and the dequeue rate tests.
 * ``EVICT_WINDOW`` is a worst case over all traffic, 4,405,712 cycles at
   1,024 cells, and no run is that long. The longest time measured from a
   verdict to its claim's last event is 315 cycles (``lanes_random``), so a
