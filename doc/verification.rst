@@ -845,12 +845,15 @@ Run                            Result      Note
 ``rate_ingress_129``           Fails       Both builds. 1.0000 decisions a cycle against
                                            1.6780 offered, descriptor ready in 25.00 % of
                                            cycles.
-``rate_dequeue_64``            Fails       Both builds and ``READ_LATENCY`` 15 in each.
-                                           0.2000 packets a cycle on every port.
-``rate_dequeue_64_one_class``  Fails       Both builds. 0.2000 packets a cycle on every
-                                           port.
-``rate_dequeue_129``           Fails       Both builds. 0.1668 packets a cycle on every
-                                           port.
+``rate_dequeue_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
+                                           0.7043 packets a cycle on the slowest port over
+                                           1,958 cycles (0.7234 over 1,887 at
+                                           ``READ_LATENCY`` 15), each window ending when a
+                                           port ran short of packets.
+``rate_dequeue_64_one_class``  Passes      Both builds. 0.5000 packets a cycle on the
+                                           slowest port over 2,500 cycles.
+``rate_dequeue_129``           Passes      Both builds. 0.4996 packets a cycle on the
+                                           slowest port over 1,355 cycles.
 ============================== =========== ==================================================
 
 Known weaknesses

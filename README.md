@@ -130,7 +130,7 @@ installs missing packages and calls the test command.
 | Mutants | 55 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 | Ingress rate, every arrival admitted | 1.00 decisions a cycle over four pipes against 2.98 offered at 64 bytes and 1.68 at 129 bytes, descriptor ready in 25.0 % of cycles (99.9 % required), 1.00 addresses a cycle per pipe with 9,216-byte packets (2.00 required), at 16,384 cells | `make test` (`rate_ingress_64`, `rate_ingress_129`, `rate_ingress_jumbo`, listed known failures) |
-| Dequeue rate per port | 0.200 one-cell packets a cycle (0.372 required), also with one class a port, and 0.167 two-cell packets (0.21 required), at 16,384 cells | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`, listed known failures) |
+| Dequeue rate per port | 0.704 one-cell packets a cycle on the slowest port (0.372 required), 0.500 with one class a port, and 0.500 two-cell packets (0.21 required), at 16,384 cells | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`) |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
@@ -170,4 +170,3 @@ machine's memory.
 | Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (435 of 436) and 100 % of branch points (676 of 676) of the RTL, and all 36 cover points, with the 19 runs that are not left out as adding no point (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
 | Ingress rate with free cells | With every arrival admitted into free cells and `m_wr_ready` high, the block decides 1.00 descriptors a cycle over the four pipes and raises `s_desc_ready` in 25.0 % of cycles, against 2.98 (64 bytes) and 1.68 (129 bytes) offered and 99.9 % required. A pipe takes 1.00 addresses a cycle of a 72-cell packet, against 2.00. The tests `rate_ingress_jumbo`, `rate_ingress_64` and `rate_ingress_129` fail in both builds (the 64-byte run also at `READ_LATENCY` 15) and are listed in `dv/tests/known_issues.tsv`. |
-| Dequeue rate | A port takes one request at a time, so it carries 0.200 one-cell packets a cycle and 0.167 two-cell packets, against 0.372 and 0.21 at 100 Gb/s. The tests `rate_dequeue_64`, `rate_dequeue_64_one_class` and `rate_dequeue_129` fail in both builds (the 64-byte run also at `READ_LATENCY` 15) and are listed in `dv/tests/known_issues.tsv`. |
