@@ -310,6 +310,12 @@ Test                         What it covers
                              ``READ_LATENCY`` 15. In ``rate_dequeue_64_one_class`` all packets
                              of a port are in one class, so that every start advances the head
                              of one queue.
+``deq_held_requests``        Requests to full and empty classes of every port under heavy
+                             dequeue backpressure, so that ports hold four requests, first
+                             beats wait for the response ahead and empty responses lie between
+                             packets, each case counted and required. Then a reset while every
+                             port holds four requests with a first beat not taken, after which
+                             no beat or start may appear. Both builds.
 ============================ ===================================================================
 
 Every reset test also counts, per reset, the cycles with ``rst_n`` low in
@@ -854,6 +860,9 @@ Run                            Result      Note
                                            slowest port over 2,500 cycles.
 ``rate_dequeue_129``           Passes      Both builds. 0.4996 packets a cycle on the
                                            slowest port over 1,355 cycles.
+``deq_held_requests``          Passes      Both builds. 3,818 port cycles with four
+                                           requests held, 432 first beats after the
+                                           response ahead, 384 empty responses.
 ============================== =========== ==================================================
 
 Known weaknesses

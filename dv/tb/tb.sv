@@ -1394,6 +1394,7 @@ module tb #(
   `include "sbm_tb_policy_tests.svh"
   `include "sbm_tb_reset_tests.svh"
   `include "sbm_tb_rate_tests.svh"
+  `include "sbm_tb_dequeue_tests.svh"
 
   initial begin
     s_desc_valid = 0;
@@ -1432,6 +1433,7 @@ module tb #(
     else if (is_policy_test(test_name)) run_policy_test(test_name);
     else if (is_reset_test(test_name)) run_reset_test(test_name);
     else if (is_rate_test(test_name)) run_rate_test(test_name);
+    else if (is_dequeue_test(test_name)) run_dequeue_test(test_name);
     else run_test(test_name);
     model_finish();
     print_statistics();
