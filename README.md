@@ -130,7 +130,7 @@ installs missing packages and calls the test command.
 | Mutants | 55 rows of the tested units: killed or proved equivalent, one waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 | Ingress rate, every arrival admitted | 1.00 decisions a cycle over four pipes against 2.98 offered at 64 bytes and 1.68 at 129 bytes, descriptor ready in 25.0 % of cycles (99.9 % required), 1.00 addresses a cycle per pipe with 9,216-byte packets (2.00 required), at 16,384 cells | `make test` (`rate_ingress_64`, `rate_ingress_129`, `rate_ingress_jumbo`, listed known failures) |
-| Dequeue rate per port | 0.704 one-cell packets a cycle on the slowest port (0.372 required), 0.500 with one class a port, and 0.500 two-cell packets (0.21 required), at 16,384 cells | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`) |
+| Dequeue rate per port | 0.709 one-cell packets a cycle on the slowest port (0.372 required), 0.500 with one class a port, and 0.500 two-cell packets (0.21 required), at 16,384 cells | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`) |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
