@@ -81,7 +81,7 @@ module sbm_dequeue_checker #(
 
   ready_exact :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> s_deq_ready == ($past(init_done) && held < `SBM_DEQ_REQUESTS));
+    rst_n && $past(rst_n) |-> s_deq_ready == ($past(init_done) && held < `SBM_DEQ_REQUESTS));
 
   held_in_range :
   assert property (@(posedge clk) disable iff (!rst_n) held <= `SBM_DEQ_REQUESTS);
@@ -112,7 +112,7 @@ module sbm_dequeue_checker #(
 
   start_for_waiting_request :
   assert property (@(posedge clk) disable iff (!rst_n)
-    dq_start_req |-> waiting.size() > 0 && dq_start_class == waiting_class[0] &&
+    rst_n && dq_start_req |-> waiting.size() > 0 && dq_start_class == waiting_class[0] &&
       cycle >= waiting[0] + 2);
 
   start_held :
@@ -122,10 +122,10 @@ module sbm_dequeue_checker #(
   ));
 
   request_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) request_handshake |-> !request_full);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && request_handshake |-> !request_full);
 
   response_queue_room :
-  assert property (@(posedge clk) disable iff (!rst_n) answer |-> !response_full);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && answer |-> !response_full);
 
   answer_one_kind :
   assert property (@(posedge clk) disable iff (!rst_n) !(occ_start_grant && occ_start_empty));
@@ -136,7 +136,7 @@ module sbm_dequeue_checker #(
 
   start_flag :
   assert property (@(posedge clk) disable iff (!rst_n)
-    $past(rst_n) |-> m_deq_start == $past(dq_start_req && (occ_start_grant || occ_start_empty)));
+    rst_n && $past(rst_n) |-> m_deq_start == $past(dq_start_req && (occ_start_grant || occ_start_empty)));
 
   // answered responses keep their first beat, in order, to check its cycle and cell
   longint answer_cycle[$];
@@ -196,11 +196,11 @@ module sbm_dequeue_checker #(
 
   first_beat_not_early :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !in_response && (!answer_waiting || cycle < first_due) |-> !m_deq_valid);
+    rst_n && !in_response && (!answer_waiting || cycle < first_due) |-> !m_deq_valid);
 
   first_beat_on_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-    !in_response && answer_waiting && cycle == first_due |->
+    rst_n && !in_response && answer_waiting && cycle == first_due |->
       m_deq_valid && m_deq_first && m_deq_empty == first_empty &&
       m_deq_cell == first_cell && m_deq_length == first_length);
 
@@ -218,7 +218,7 @@ module sbm_dequeue_checker #(
       m_deq_length == '0);
 
   beat_inside_response :
-  assert property (@(posedge clk) disable iff (!rst_n) m_deq_valid |-> held > 0);
+  assert property (@(posedge clk) disable iff (!rst_n) rst_n && m_deq_valid |-> held > 0);
 
   // entry reads
   read_held :

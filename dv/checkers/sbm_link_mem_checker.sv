@@ -224,8 +224,8 @@ module sbm_link_mem_checker #(
     // run writes hold until granted
     for (genvar port = 0; port < 2; port++) begin : g_port
       a_write_held :
-      assert property (build_write_valid[2*pipe+port] && !build_write_grant[2*pipe+port] |=>
-          build_write_valid[2*pipe+port] &&
+      assert property (rst_n && build_write_valid[2*pipe+port] &&
+          !build_write_grant[2*pipe+port] |=> build_write_valid[2*pipe+port] &&
           $stable(build_write_addr[(2*pipe+port)*CELL_W+:CELL_W]));
       a_write_granted :
       assert property (build_write_grant[2*pipe+port] |-> build_write_valid[2*pipe+port]);
@@ -233,7 +233,7 @@ module sbm_link_mem_checker #(
 
     // a finished packet holds until taken, and is taken with no write left
     a_done_held :
-    assert property (done_valid[pipe] && !done_take[pipe] |=> done_valid[pipe] &&
+    assert property (rst_n && done_valid[pipe] && !done_take[pipe] |=> done_valid[pipe] &&
         $stable(done_ticket[pipe*8+:8]));
     a_take_done :
     assert property (done_take[pipe] |-> done_valid[pipe] && !(|build_write_valid[2*pipe+:2]));

@@ -195,11 +195,11 @@ module sbm_top_checker #(
 
       // ready is the count held at the end of the cycle before, once initialized
       assert property (@(posedge clk) disable iff (!rst_n)
-          $past(rst_n) && (initialized || s_desc_ready != 0) |->
+          rst_n && $past(rst_n) && (initialized || s_desc_ready != 0) |->
           s_deq_ready[port] == (held < DEQ_REQUESTS))
       else $error("port %0d ready %0b with %0d requests held", port, s_deq_ready[port], held);
       assert property (@(posedge clk) disable iff (!rst_n)
-          !initialized && s_desc_ready == 0 |-> !s_deq_ready[port])
+          rst_n && !initialized && s_desc_ready == 0 |-> !s_deq_ready[port])
       else $error("port %0d ready before initialization", port);
 
       // dequeue request held until taken
@@ -210,19 +210,19 @@ module sbm_top_checker #(
 
       // starts in request order, in s + 2 to s + START_WINDOW, shown in the cycle after
       assert property (@(posedge clk) disable iff (!rst_n)
-          m_deq_start[port] |-> request_waiting && cycle - 1 >= request_cycle + 2)
+          rst_n && m_deq_start[port] |-> request_waiting && cycle - 1 >= request_cycle + 2)
       else $error("port %0d start with no request waiting or earlier than two cycles after it",
                   port);
       assert property (@(posedge clk) disable iff (!rst_n)
-          request_waiting |-> cycle <= request_cycle + START_WINDOW + 1)
+          rst_n && request_waiting |-> cycle <= request_cycle + START_WINDOW + 1)
       else $error("port %0d request not started within %0d cycles", port, START_WINDOW);
 
       // first beat in max(g + 2, previous last handshake + 1)
       assert property (@(posedge clk) disable iff (!rst_n)
-          !in_response && (!start_waiting || cycle < first_due) |-> !m_deq_valid[port])
+          rst_n && !in_response && (!start_waiting || cycle < first_due) |-> !m_deq_valid[port])
       else $error("port %0d beat before its response's first cycle", port);
       assert property (@(posedge clk) disable iff (!rst_n)
-          !in_response && start_waiting && cycle == first_due |->
+          rst_n && !in_response && start_waiting && cycle == first_due |->
           m_deq_valid[port] && m_deq_first[port])
       else $error("port %0d first beat not valid in cycle %0d", port, first_due);
 
