@@ -468,11 +468,14 @@ start or are being answered.
 
 Request ``k`` of a port, handshaked in cycle ``s(k)``, is started in a cycle
 ``g(k)`` of the block's choice, so a start may wait for the link memory. The
-start window is
+start window is counted from the request's turn, the later of ``s(k) + 2``
+and ``g(k-1) + 1``, where ``g(k-1)`` is the start of the request before it on
+the same port:
 
-* ``s(k) + 2 <= g(k) <= s(k) + START_WINDOW`` (``START_WINDOW`` = 2048), and
-* ``g(k) >= g(k-1) + 1``, where ``g(k-1)`` is the start of the request before
-  it on the same port.
+* ``s(k) + 2 <= g(k)``,
+* ``g(k-1) + 1 <= g(k)``, and
+* ``g(k) <= max(s(k) + 2, g(k-1) + 1) + START_WINDOW`` (``START_WINDOW`` =
+  2048).
 
 A port thus starts at most one request a cycle, in request order, and a
 start does not wait for the beats of earlier responses. The start is decided
@@ -524,10 +527,14 @@ its classes and when one class holds all its packets. The rate counts
 non-empty responses over the cycles of the measurement.
 
 ``START_WINDOW`` is a limit of the testbench, not a derived bound. A start
-waits for the starts of the requests before it on its port. The link
-memory's part of a start's wait is bounded: a head advance after an earlier
-start of the queue takes at most 264 cycles, and the splice of a packet
-just committed at most 1,875. A start also waits while the queue's oldest
+waits for the starts of the requests before it on its port, which the window
+leaves out by counting from the request's turn. The link memory's part of the
+wait from the turn is at most ``2 + max(264, 1,875) = 1,877`` cycles: a head
+advance after an earlier start of the queue takes at most 264 cycles, the
+splice of a packet just committed at most 1,875, and the two do not add up.
+Counted from the handshake instead, the fourth of four requests of a port on
+one queue can wait ``2 + 1,875 + 3 x 264 = 2,669`` cycles in the link
+memory, more than ``START_WINDOW``. A start also waits while the queue's oldest
 linked packet is named by a claim whose eviction has not yet been reported,
 and the push-out engine serves the claims in decision order on four lanes,
 each claim waiting for a free lane, so that part of the wait has no small
