@@ -157,6 +157,7 @@ module sbm_top_checker #(
       longint requested[$];
       longint started[$];
       longint done_cycle;
+      longint last_start;
       logic in_response;
 
       always_ff @(posedge clk) begin
@@ -165,6 +166,7 @@ module sbm_top_checker #(
           requested.delete();
           started.delete();
           done_cycle <= -8;
+          last_start <= -8;
           in_response <= 1'b0;
         end else begin
           held <= held + (request_handshake ? 1 : 0) - (response_done ? 1 : 0);
@@ -173,6 +175,7 @@ module sbm_top_checker #(
           if (m_deq_valid[port] && m_deq_first[port] && !in_response && started.size() > 0)
             void'(started.pop_front());
           if (m_deq_start[port]) started.push_back(cycle - 1);
+          if (m_deq_start[port]) last_start <= cycle - 1;
           if (m_deq_valid[port] && m_deq_first[port]) in_response <= !response_done;
           else if (response_done) in_response <= 1'b0;
           if (response_done) done_cycle <= cycle;
@@ -181,12 +184,14 @@ module sbm_top_checker #(
 
       logic request_waiting;
       longint request_cycle;
+      longint request_turn;
       logic start_waiting;
       longint first_due;
 
       always_comb begin
         request_waiting = (requested.size() > 0);
         request_cycle = request_waiting ? requested[0] : 0;
+        request_turn = (last_start + 1 > request_cycle + 2) ? last_start + 1 : request_cycle + 2;
         start_waiting = (started.size() > 0);
         first_due = 0;
         if (start_waiting)
@@ -208,14 +213,14 @@ module sbm_top_checker #(
           s_deq_valid[port] && $stable(s_deq_class[port*3+:3]))
       else $error("port %0d dequeue request dropped or changed before its handshake", port);
 
-      // starts in request order, in s + 2 to s + START_WINDOW, shown in the cycle after
+      // starts in request order, in s + 2 to the turn + START_WINDOW, shown in the cycle after
       assert property (@(posedge clk) disable iff (!rst_n)
           rst_n && m_deq_start[port] |-> request_waiting && cycle - 1 >= request_cycle + 2)
       else $error("port %0d start with no request waiting or earlier than two cycles after it",
                   port);
       assert property (@(posedge clk) disable iff (!rst_n)
-          rst_n && request_waiting |-> cycle <= request_cycle + START_WINDOW + 1)
-      else $error("port %0d request not started within %0d cycles", port, START_WINDOW);
+          rst_n && request_waiting |-> cycle <= request_turn + START_WINDOW + 1)
+      else $error("port %0d request not started within %0d cycles of its turn", port, START_WINDOW);
 
       // first beat in max(g + 2, previous last handshake + 1)
       assert property (@(posedge clk) disable iff (!rst_n)

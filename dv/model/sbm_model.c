@@ -1484,6 +1484,13 @@ void sbm_model_request(int cycle, int port, int cls) {
   request->ended = NONE;
 }
 
+/* the window counts from the request's turn, the later of s + 2 and the port's last start + 1 */
+static int start_limit(const struct port_state *state, const struct request *request) {
+  int turn = request->cycle + DECISION_DELAY;
+  if (state->last_start + 1 > turn) turn = state->last_start + 1;
+  return turn + START_WINDOW;
+}
+
 /* m_deq_start in cycle g + 1 starts the oldest request not yet started */
 void sbm_model_start(int cycle, int port) {
   struct port_state *state;
@@ -1506,9 +1513,9 @@ void sbm_model_start(int cycle, int port) {
     fail(cycle, "port %d start in cycle %d without a request waiting to start", port, start);
     return;
   }
-  check(start >= request->cycle + DECISION_DELAY && start <= request->cycle + START_WINDOW, cycle,
+  check(start >= request->cycle + DECISION_DELAY && start <= start_limit(state, request), cycle,
         "port %d start in cycle %d of the request of cycle %d, outside cycles %d to %d", port, start,
-        request->cycle, request->cycle + DECISION_DELAY, request->cycle + START_WINDOW);
+        request->cycle, request->cycle + DECISION_DELAY, start_limit(state, request));
   check(start > state->last_start, cycle, "port %d start in cycle %d after a start in cycle %d", port, start,
         state->last_start);
   request->start = start;
@@ -1630,10 +1637,10 @@ int sbm_model_tick(int cycle) {
     for (k = 0; k < state->count; k++) {
       struct request *request = &state->held[k];
       if (request->start != NONE) continue;
-      if (cycle - 1 > request->cycle + START_WINDOW) {
+      if (cycle - 1 > start_limit(state, request)) {
         check(0, cycle, "port %d request of cycle %d not started by cycle %d", p, request->cycle,
-              request->cycle + START_WINDOW);
-        request->start = request->cycle + START_WINDOW;
+              start_limit(state, request));
+        request->start = start_limit(state, request);
       }
       break;
     }

@@ -717,7 +717,7 @@ static void test_start_checks(void) {
   begin(256, 1);
   id = load_one(2, 5, 4);
   sbm_model_request(now, 2, 5);
-  tick_to(now + 2048 + 4);
+  tick_to(now + 2 + 2048 + 4);
   expect(errors != 0, "start: no response within the start window rejected");
 
   begin(256, 1);
