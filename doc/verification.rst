@@ -915,14 +915,14 @@ Run                            Result      Note
                                            1.6780 offered, descriptor ready in 100 % of
                                            cycles.
 ``rate_dequeue_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
-                                           0.7089 packets a cycle on the slowest port over
-                                           1,972 cycles (0.7320 over 1,914 at
+                                           0.6976 packets a cycle on the slowest port over
+                                           2,004 cycles (0.7310 over 1,922 at
                                            ``READ_LATENCY`` 15), each window ending when a
                                            port ran short of packets.
-``rate_dequeue_64_one_class``  Passes      Both builds. 0.5000 packets a cycle on the
+``rate_dequeue_64_one_class``  Passes      Both builds. 0.4996 packets a cycle on the
                                            slowest port over 2,500 cycles.
 ``rate_dequeue_129``           Passes      Both builds. 0.4996 packets a cycle on the
-                                           slowest port over 1,357 cycles.
+                                           slowest port over 1,355 cycles.
 ``deq_held_requests``          Passes      Both builds. 3,818 port cycles with four
                                            requests held, 432 first beats after the
                                            response ahead, 384 empty responses.

@@ -128,10 +128,10 @@ installs missing packages and calls the test command.
 | Committed-prefix decision rule, C model | Over 1,000,000 cycles at 65,536 cells: 1.68 decisions per cycle and ingress ready 100 % with 129-byte arrivals all pushing out, 2.98 decisions per cycle at 64-byte line rate with equal ports, tied victim ports and one hot victim queue, 0.006 % inversions on the model's stress mix, every verdict within 8 cycles and every decision equal to a serial reference. Not yet in the RTL (doc/decision_loop.rst) | `make loop-model LOOP_CYCLES=1000000` |
 | Cells, registers, area, full size | 2,217,768 cells, 173,110 registers, 826,148 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle, eight grants in every cycle of a measured window, sixteen cells freed in one cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
-| Mutants | 55 rows of the tested units: killed or proved equivalent, two waived | `make mutants` |
+| Mutants | 57 rows of the tested units: killed or proved equivalent, two waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
 | Ingress rate, every arrival admitted | 2.976 decisions a cycle over four pipes against 2.977 offered at 64 bytes and 1.678 against 1.678 at 129 bytes, descriptor ready in 100 % of cycles (99.9 % required), 2.00 addresses a cycle per pipe with 9,216-byte packets (2.00 required), at 16,384 cells, in both builds | `make test` (`rate_ingress_64`, `rate_ingress_129`, `rate_ingress_jumbo`) |
-| Dequeue rate per port | 0.709 one-cell packets a cycle on the slowest port (0.372 required), 0.500 with one class a port, and 0.500 two-cell packets (0.21 required), at 16,384 cells | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`) |
+| Dequeue rate per port | 0.698 one-cell packets a cycle on the slowest port (0.372 required), 0.500 with one class a port, and 0.500 two-cell packets (0.21 required), at 16,384 cells, in both builds | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`) |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
