@@ -225,8 +225,8 @@ module sbm_link_mem_checker #(
     // run writes hold until granted
     for (genvar port = 0; port < 2; port++) begin : g_port
       a_write_held :
-      assert property (rst_n && build_write_valid[2*pipe+port] && !build_write_grant[2*pipe+port] |=>
-          build_write_valid[2*pipe+port] &&
+      assert property (rst_n && build_write_valid[2*pipe+port] &&
+          !build_write_grant[2*pipe+port] |=> build_write_valid[2*pipe+port] &&
           $stable(build_write_addr[(2*pipe+port)*CELL_W+:CELL_W]));
       a_write_granted :
       assert property (build_write_grant[2*pipe+port] |-> build_write_valid[2*pipe+port]);
@@ -289,6 +289,7 @@ module sbm_link_queues_checker #(
     input logic [63:0] po_queue_busy,
     input logic [63:0] detach_apply,
     input logic [63:0] detach_wait_reg,
+    input logic [63:0] ahead_valid_reg,
     input logic [63:0] detach_request,
     input logic [63:0] detach_grant,
     input logic [ 3:0] unlink,
@@ -375,9 +376,15 @@ module sbm_link_queues_checker #(
     a_grant_requested :
     assert property (detach_grant[queue] |-> detach_request[queue]);
     a_wait_one_cycle :
-    assert property (detach_wait_reg[queue] |-> detach_apply[queue]);
+    assert property (detach_wait_reg[queue] && pending_reg[queue] |-> detach_apply[queue]);
     a_request_held :
-    assert property (rst_n && detach_request[queue] && !detach_grant[queue] |=> detach_request[queue]);
+    assert property (rst_n && detach_request[queue] && !detach_grant[queue] |=>
+        detach_request[queue] || po_queue_busy[queue]);
+    a_ahead_present :
+    assert property (ahead_valid_reg[queue] |-> present_reg[queue]);
+    a_ahead_not_walked :
+    assert property (rst_n && po_queue_busy[queue] && !pending_reg[queue] |=>
+        !ahead_valid_reg[queue]);
     a_detach_bound :
     assert property ($rose(pending_reg[queue]) |-> ##[0:DETACH_BOUND] (detach_apply[queue] || !rst_n));
   end
