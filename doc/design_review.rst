@@ -7,8 +7,9 @@ faults they could show. A second reading of the plan added cases R-1 to R-6,
 the review of the decision-path revision added DR-11 to DR-15, the review of
 the committed-prefix revision added DR-16 to DR-20, the review of the
 rule that makes that revision concrete (doc/decision_loop.rst) added CP-1 to
-CP-8, and the review of offers that outstanding beyond-window claims no longer
-limit added OC-1 to OC-8. Each row
+CP-8, the review of offers that outstanding beyond-window claims no longer
+limit added OC-1 to OC-8, and the review of the rate and reset revision
+added RT-1 to RT-11. Each row
 gives the failing case, its severity, the fix (or the reason there is
 none) and the test or run that covers it. Tests are top-level runs named as in
 ``dv/tests/list.tsv`` unless a unit testbench is named.
@@ -505,3 +506,135 @@ at once.
      - The packets a verdict covers beyond a window are those of its
        claim's eviction events on each queue, after credit.
      - ``target_inversions_short``, ``target_stress_mix_short``
+
+Review of the rate and reset revision
+-------------------------------------
+
+The revision that lets a link builder take a beat a cycle and the link
+memory commit up to four packets a cycle, lets a dequeue port hold four
+requests, counts the packets spliced above a beyond-window claim instead of
+comparing commit numbers, and makes every port idle in reset was reviewed
+from the requirements, the specification and the design description alone.
+The rows of the offer rule without the window limit that came from the same
+review are OC-6 onward.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - RT-1
+     - Four commit slots hold packets whose old tails lie in one record
+       bank, and two pipes refill two of the slots with packets whose old
+       tails stay in that bank. With the rule that a slot that waited goes
+       first, then the lower slot, the two refilled slots take turns and
+       the other two wait without bound, so the splice bound and every
+       bound built on it fail.
+     - high
+     - Among slots whose old tails share a record bank, the oldest ticket
+       goes first, so a slot waits at most three cycles with record room.
+     - Unit ``tb_link_mem`` (four old tails in one bank), checker
+       ``a_slot_wait``
+   * - RT-2
+     - A walk unlinks the tail of queue A in the cycle in which one slot
+       splices onto A and another onto B, whose tail lies in the bank of
+       A's new tail. A bank check on the tails before the unlink lets two
+       record writes into one bank.
+     - medium
+     - The bank check already used the tail that the unlink leaves. The
+       design description now says so.
+     - Checker ``a_splice_banks_apart``, ``lanes_random`` (a copy whose
+       check reads the tail before the unlink fails there; the unit
+       testbench does not reach the case)
+   * - RT-3
+     - Four requests of one port for one class: the first waits for a
+       splice and the next three for a head advance each, so the fourth
+       may start 2,669 cycles after its handshake, beyond a
+       ``START_WINDOW`` counted from the handshake.
+     - medium
+     - The start window is counted from the request's turn,
+       ``g(k) <= max(s(k) + 2, g(k-1) + 1) + START_WINDOW``.
+     - Model and top checker, every run with dequeue
+   * - RT-4
+     - A queue's head record is read ahead for its next start. A walk
+       unlinks the packet after that record in the cycle in which the read
+       returns, so the returned record still points at the evicted packet.
+       If kept, the head would later advance onto evicted cells.
+     - medium
+     - A read granted in the cycle before the unlink is dropped by the
+       unlink of the return cycle, and one granted in the unlink cycle is
+       dropped through its wait flag. A head advance in the return cycle is
+       excluded only because no start is granted while the queue is held by
+       its walk. This was checked by reading the RTL. No assertion ties the
+       rules together and no directed case places the unlink in the return
+       cycle (listed in the known weaknesses).
+     - ``walk_meets_dequeue``, ``start_claim_meeting``, ``lanes_random``,
+       ``random`` (random meetings only)
+   * - RT-5
+     - The specification lets later beats of a response be separated by
+       cycles without ``m_deq_valid`` and gives no bound, so a response that
+       stalls after its first beat breaks no stated rule.
+     - medium
+     - None in this revision. The gap is bounded in the design by the link
+       RAM wait, the grant and data cycles and the free-queue wait, but the
+       bound is not stated or checked (listed in the known weaknesses).
+     - None; a stall ends a run on the testbench's watchdog
+   * - RT-6
+     - A splice on the queue lands in the cycle in which a beyond-only walk
+       samples its splice count P and the tail. If the two came from
+       different sides of the splice, the walk would stop one packet too
+       high or too low.
+     - medium
+     - The walker takes P and the tail from registers updated at the same
+       edge, before that cycle's splice, which the design description now
+       states.
+     - Checkers ``a_search_from_tail`` and ``a_settle_splice_above``, unit
+       ``tb_link_mem`` (splices in the settle cycle)
+   * - RT-7
+     - A claim with only beyond-window cells passes the packets committed
+       after it one record read at a time, up to 65,535 reads, which is a
+       search of a RAM.
+     - high
+     - None in this revision. The walk could start from a first cell kept
+       per claim, as the design description notes. Listed in the README's
+       known issues (beyond-window walk from the tail).
+     - ``claim_beyond_wrap_33000``, ``hot_queue_window`` (the walk is
+       exact, not fast)
+   * - RT-8
+     - In the first cycle with ``rst_n`` low the valid outputs still showed
+       the state from before the reset, so an ``m_wr`` or ``m_deq``
+       handshake could complete at the edge that resets the block.
+     - medium
+     - Every valid output and the victim fields are gated with ``rst_n`` at
+       the top, and stay low until the readies rise. A descriptor taken in
+       ``t`` with ``t + 4 >= e`` gets no verdict.
+     - ``reset_one_cycle``, ``reset_edge_handshakes``, top checker
+   * - RT-9
+     - The rule that an APB transfer with ``rst_n`` high in its setup phase
+       completes in its first access cycle is false for a setup phase in
+       the last cycle before a reset.
+     - low
+     - The rule names the setup phase and the first access cycle.
+     - ``reset_edge_handshakes``
+   * - RT-10
+     - ``STATUS[0]`` had no stated value in reads before the sweep ends, and
+       the counter read rules would count events from before a reset.
+     - low
+     - ``STATUS[0]`` reads 0 until the readies rise, and the counters count
+       only events since the last reset.
+     - The reset tests (``STATUS`` read on both sides of the rise),
+       ``reset_one_cycle`` (counters after each round)
+   * - RT-11
+     - The bound on the wait for a packet's last address and the number of
+       packets committed but not spliced were derived for each change
+       alone.
+     - low
+     - The wait for the last address is stated with the ``EVICT_WINDOW`` of
+       the offer rule (16,093,940 cycles at 1,024 cells), and the checker
+       holds the packets committed but not spliced to 40 with four commit
+       slots.
+     - Checker ``a_splice_lag``; the wait bound is derived, not checked

@@ -907,9 +907,13 @@ Run                            Result      Note
 ``offer_after_beyond_0`` to    Pass        The second arrival, decided 0 to 3 cycles after
 ``offer_after_beyond_3``,                  the first, pushes out one more packet of queue 0,
 ``offer_after_beyond_higher``              also with packets in queue 1.
-``target_stress_mix_short``    Passes      Priority inversions 0.44 % of 3,877 push-outs
-                                           (17 of 10,656 evicted packets), against 0.5 %.
-``target_inversions_short``    Passes      No priority inversion in 607 push-outs.
+``target_stress_mix_short``    Fails       Priority inversions 1.08 % of 4,279 push-outs
+                                           (46 of 11,496 evicted packets), all in the
+                                           tied-pair phase, against 0.5 %. Victim deviations
+                                           0, surplus evictions 25.
+``target_inversions_short``    Fails       Priority inversions 1.45 % of 550 push-outs (8
+                                           of 1,510 evicted packets), against 0.5 %. Surplus
+                                           evictions 7.
 ``rate_ingress_jumbo``         Passes      Both builds. 2.0000 addresses a cycle on every
                                            pipe.
 ``rate_ingress_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
@@ -944,7 +948,15 @@ Known weaknesses
   because its own account of the starts of each decision cycle needs the
   first beat two cycles after the start. Several held requests are reached
   by the other random runs and the dequeue rate tests.
-* ``EVICT_WINDOW`` is a worst case over all traffic, 4,405,712 cycles at
+* A dequeue response may pause between beats, and the specification gives
+  no bound on the pause, so a response that stalls after its first beat is
+  found only by the testbench's watchdog.
+* No assertion checks that a head advance uses a head record read after
+  the last write to that record, and no directed case puts an unlink in the
+  cycle in which a read-ahead record returns. The design excludes a stale
+  record by the rules in doc/design.rst, which only random meetings of
+  walks and starts exercise.
+* ``EVICT_WINDOW`` is a worst case over all traffic, 16,035,696 cycles at
   1,024 cells, and no run is that long. The longest time measured from a
   verdict to its claim's last event is 315 cycles (``lanes_random``), so a
   slow eviction fails a run only with a smaller ``+EVICT_WINDOW``, and a
