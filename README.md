@@ -118,7 +118,7 @@ installs missing packages and calls the test command.
 |---|---|---|
 | Verdict latency | exactly 4 cycles on each of 23,328 verdicts (limit 8) | `make test` (`target_stress_mix_short`), and asserted in every run |
 | Priority inversions, three-class stress mix | 1.08 % of 4,279 push-outs (46 of 11,496 evicted packets that exact LQD would not evict) over 100,000 cycles at 1,024 cells, 93.0 % of arrivals meeting a full buffer (target 0.5 %, missed). Policy drops that exact LQD admits or pushes out 0.14 % of push-outs | `make test` (`target_stress_mix_short`, a listed known failure) |
-| Priority inversions, stress mix at full size | 16.77 % of 28,156 push-outs (4,722 of 83,305 evicted packets that exact LQD would not evict) over 1,000,000 cycles at 65,536 cells, 72.9 % of arrivals meeting a full buffer (target 0.5 %, missed). No victim deviation, surplus evictions 10.75 % and deviating drops 2.93 % of push-outs, one run with offers no longer limited by the window, before the region entries per claim group, the link builders of a beat a cycle and the dequeue ports of four requests | `make targets` (`target_stress_mix_full`) |
+| Priority inversions, stress mix at full size | 14.74 % of 28,548 push-outs (4,208 of 85,228 evicted packets that exact LQD would not evict) over 1,000,000 cycles at 65,536 cells, 73.7 % of arrivals meeting a full buffer (target 0.5 %, missed). No victim deviation, surplus evictions 9.80 % and deviating drops 3.08 % of push-outs, one run of 730 s | `make targets` (`target_stress_mix_full`) |
 | Priority inversions, older three-class mix | 1.45 % of 550 push-outs (8 of 1,510 evicted packets) over 20,000 cycles at 1,024 cells (target 0.5 %, missed) | `make test` (`target_inversions_short`, a listed known failure) |
 | Ingress ready, 129-byte push-out load | 16.15 % of 8,000 cycles at 1,024 cells, 99.2 % of arrivals pushing out (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
 | Ingress ready, full size and length | 15.70 % of 1,000,000 cycles at 65,536 cells, every arrival pushing out and no policy drop, run with offers no longer limited by the window but before the link builders took a beat a cycle and the dequeue ports held four requests (target 99.9 %); 39.79 % with the window limit, when the policy dropped the arrivals it could not name | `make targets` (`target_ingress_full`) |
@@ -145,8 +145,8 @@ The target figures and their set-ups are described in
 its short runs at 1,024 cells. The full-size rows of `make targets` (65,536
 cells, about 1,000,000 cycles each) were run on the four-lane design with
 the dispatcher of several walks a cycle, each in 10 to 74 minutes on a loaded
-machine. `target_ingress_full` and `target_stress_mix_full` were run
-before the last changes named in their rows, the other full-size rows before
+machine. `target_stress_mix_full` was run on the present design and
+`target_ingress_full` before the changes named in its row, the other full-size rows before
 the link memory applied several unlinks a cycle. The synthesis rows were run
 before the link builders took a beat a cycle, the dequeue ports held four
 requests and the offers lost their window limit (doc/synthesis.rst gives the
@@ -164,7 +164,7 @@ machine's memory.
 | Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `reset_lanes` and `four_queue_claims` fail and are listed in `dv/tests/known_issues.tsv`. In `four_queue_claims` the four lanes fall into two pairs one cycle apart after the interior runs of two walkers' first walks meet on one link RAM bank, so the eight-cell round never has events of the four queues in one cycle. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
-| Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The stress mix gives 1.08 % at 1,024 cells and the older mix 1.45 % (target 0.5 %); `target_stress_mix_short` and `target_inversions_short` fail and are listed in `dv/tests/known_issues.tsv`. Every push-out takes the victim port and class of exact LQD, and 25 of the 46 in the stress mix are evictions that a straddler's uncovered cells, free at once in exact LQD and held by the block until the straddler's report, would have avoided. All 46 come in the phase with two tied victim ports, and the cause of the other 21 was not traced. |
+| Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The stress mix gives 14.74 % at 65,536 cells and 1.08 % at 1,024 cells, and the older mix 1.45 % (target 0.5 %); `target_stress_mix_short` and `target_inversions_short` fail and are listed in `dv/tests/known_issues.tsv`. Every push-out takes the victim port and class of exact LQD, and 25 of the 46 in the stress mix are evictions that a straddler's uncovered cells, free at once in exact LQD and held by the block until the straddler's report, would have avoided. All 46 come in the phase with two tied victim ports, and the cause of the other 21 was not traced. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
 | Loose eviction deadline | `EVICT_WINDOW` is 608,856 + 15,080 × (`NUM_CELLS` − 1) cycles (16,035,696 at 1,024 cells), derived in doc/design.rst, while the longest time seen from a verdict to its claim's last event is 315 cycles (`lanes_random`). Most of it is the beyond-only search from the tail. A walk's successor read and the push-out free port take turns with the unlinks and pops they meet, so both waits are bounded, and checker assertions hold them to their terms. The model checks the deadline at the ports and two checker assertions check it per claim record and lane, but at the stated value neither can fire within a test's length. |
