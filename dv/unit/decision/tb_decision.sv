@@ -2,7 +2,7 @@ module tb_decision #(
     parameter int NUM_CELLS = 256,
     parameter int READ_LATENCY = 4,
     parameter int PUSHOUT = 1,
-    parameter int RANDOM_PHASES = 16,
+    parameter int RANDOM_PHASES = 48,
     parameter int PHASE_CYCLES = 1500
 );
 
