@@ -175,5 +175,5 @@ machine's memory.
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | CI time on two cores | `.ci/run` took 26 minutes (1,541 s) on a clean clone on an 8-core machine shared with other work: lint and synthesis lint under a minute, the test stage 10, formal and formal-sim 8, mutants 2 and coverage 5. From the processor time of each step, about 6,900 s in all, a two-core machine would need about 59 minutes, against the half-hour aim. The longest runs of the test stage (`old_head_wrap`, `reset_full_65536`, `start_claim_consecutive`, `pushout_dequeue_meeting`) have no shorter form that still reaches their case. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
-| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (435 of 436) and 100 % of branch points (676 of 676) of the RTL, and all 36 cover points, with the 19 runs that are not left out as adding no point (dv/coverage/README.rst). |
+| Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (476 of 477) and 99.6 % of branch points (727 of 730) of the RTL, and all 36 cover points, with the runs that are not left out as adding no point (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
