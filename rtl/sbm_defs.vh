@@ -49,11 +49,16 @@
 `define SBM_RUN_PREV_LSB(cw)  (6 + (cw))
 `define SBM_RUN_PREV2_LSB(cw) (6 + 2 * (cw))
 
-// link memory banks, chosen by the low chunk bits of a run's or a packet's first cell
+// link memory banks, chosen by the low chunk bits of a run's first cell
 `define SBM_LINK_BANK_W(cw) ((((cw) - 3) < 4) ? ((cw) - 3) : 4)
 
 // row of an address inside its bank: the bits above the bank field, then the cell in its chunk
 `define SBM_LINK_ROW(addr, cw, bw) {addr[(cw)-1:`SBM_CHUNK_SHIFT+(bw)], addr[`SBM_CHUNK_SHIFT-1:0]}
+
+// Packet records are banked by the low cell bits instead, so the one-cell
+// packets that a queue stores in one chunk fall on different banks.
+`define SBM_RECORD_BANK_LSB 0
+`define SBM_RECORD_ROW(addr, cw, bw) addr[(cw)-1:(bw)]
 
 // packet record, stored under the packet's first cell: {last_run, length}
 `define SBM_PKT_W(cw)      (`SBM_LEN_W + (cw))

@@ -248,11 +248,10 @@ module sbm_link_mem #(
   assign lm_read_valid = link_read_valid[LINK_READERS-1:LANES];
   assign lm_read_data = link_read_data[LINK_READERS*RUN_W-1:LANES*RUN_W];
 
-  // Commits go in ticket order, up to four packets a cycle, into four slots
-  // spliced independently. Pick k is the packet holding ticket t + k, once its
-  // builder has no write left, and the picks are taken in order up to the
-  // first missing ticket, a queue repeated among the picks or held in a slot,
-  // or the last free slot, so the packets in the slots are on distinct queues.
+  // Commits go in ticket order, up to four packets a cycle, into four slots.
+  // Pick k is the packet holding ticket t + k, once its builder has no write
+  // left, and the picks are taken in order up to the first missing ticket or
+  // the last free slot. Slots of one queue are spliced in ticket order.
   wire [         SPLICES-1:0] commit_busy;
   wire [         SPLICES-1:0] splice;
   reg  [        TICKET_W-1:0] commit_ticket_reg;
@@ -269,7 +268,6 @@ module sbm_link_mem #(
   wire [SPLICES*TICKET_W-1:0] splice_ticket;
 
   wire [         SPLICES-1:0] slot_free = ~commit_busy | splice;
-  wire [         SPLICES-1:0] slot_held = commit_busy & ~splice;
 
   always @* begin : group
     integer pick_index;
@@ -278,7 +276,6 @@ module sbm_link_mem #(
     reg [TICKET_W-1:0] ticket;
     reg [SLOT_W-1:0] free_count;
     reg [SLOT_W-1:0] rank;
-    reg repeated;
 
     free_count = {SLOT_W{1'b0}};
     for (other = 0; other < SPLICES; other = other + 1) begin
@@ -298,16 +295,7 @@ module sbm_link_mem #(
             (done_queue[pipe_index*QUEUE_W+:QUEUE_W] &
             {QUEUE_W{pick_match[pick_index*PIPES+pipe_index]}});
       end
-      repeated = 1'b0;
-      for (other = 0; other < SPLICES; other = other + 1) begin
-        if (other < pick_index) begin
-          repeated = repeated || (pick_queue[other*QUEUE_W+:QUEUE_W] ==
-              pick_queue[pick_index*QUEUE_W+:QUEUE_W]);
-        end
-        repeated = repeated || (slot_held[other] &&
-            (splice_queue[other*QUEUE_W+:QUEUE_W] == pick_queue[pick_index*QUEUE_W+:QUEUE_W]));
-      end
-      pick_take[pick_index] = (|pick_match[pick_index*PIPES+:PIPES]) && !repeated &&
+      pick_take[pick_index] = (|pick_match[pick_index*PIPES+:PIPES]) &&
           (pick_index < free_count) && ((pick_index == 0) || pick_take[pick_index-1]);
       if (pick_take[pick_index]) begin
         take_pipes = take_pipes | pick_match[pick_index*PIPES+:PIPES];
@@ -547,7 +535,7 @@ module sbm_link_mem #(
   generate
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_pred_bank
       assign walk_pred_bank[lane*BANK_W+:BANK_W] =
-          walk_pred_cell[lane*CELL_W+`SBM_CHUNK_SHIFT+:BANK_W];
+          walk_pred_cell[lane*CELL_W+`SBM_RECORD_BANK_LSB+:BANK_W];
     end
   endgenerate
 

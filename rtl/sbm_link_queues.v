@@ -85,7 +85,6 @@ module sbm_link_queues #(
   localparam SEQ_LSB = PREV_LSB + CELL_W;
 
   localparam BANKS = 1 << BANK_W;
-  localparam CHUNK_SHIFT = `SBM_CHUNK_SHIFT;
 
   integer i;
 
@@ -298,32 +297,74 @@ module sbm_link_queues #(
     end
   end
 
-  // Splices of one cycle are on distinct queues, each after the tail left by
-  // this cycle's head advance and unlink on its queue, and the bank test uses
-  // that tail too. A bank takes at most one splice write a cycle. Where old
-  // tails share a bank the oldest ticket goes first. A refilled slot is younger
-  // than every waiting one, so no slot waits more than three cycles with room.
+  // Splices of one cycle follow this cycle's head advance and unlink on their
+  // queues. The slots of one queue form a chain in ticket order: the oldest,
+  // the lead, follows the queue's tail, and each later slot follows the slot
+  // before it. A slot queues at most one record, that of the packet it
+  // follows, and a bank takes one of them a cycle. Where they share a bank the
+  // oldest ticket goes first, and a slot also waits while any older slot of
+  // its queue waits. A refilled slot is younger than every waiting one, so no
+  // slot waits more than three cycles with room.
+  localparam RANK_W = $clog2(SPLICES);
+
   wire [       SPLICES-1:0] splice_present;
+  wire [       SPLICES-1:0] splice_lead;
+  wire [       SPLICES-1:0] splice_followed;
   wire [SPLICES*CELL_W-1:0] splice_head;
   wire [ SPLICES*REC_W-1:0] splice_head_record;
   wire [SPLICES*CELL_W-1:0] splice_old_tail;
   wire [ SPLICES*REC_W-1:0] splice_old_record;
-  wire [       SPLICES-1:0] splice_single;
   wire [ SPLICES*REC_W-1:0] splice_record;
   wire [ SPLICES*SEQ_W-1:0] splice_seq;
   wire [       SPLICES-1:0] old_tail_push;
   wire [SPLICES*BANK_W-1:0] old_tail_bank;
+  wire [       SPLICES-1:0] bank_wait;
   wire [       SPLICES-1:0] splice_defer;
   wire [       SPLICES-1:0] write_old_tail;
   wire [ SPLICES*LANES-1:0] slot_unlinked;
 
+  // at most 40 tickets are live, so the sign of the difference orders them
+  reg  [SPLICES*SPLICES-1:0] older;
+  reg  [SPLICES*SPLICES-1:0] earlier;
+  reg  [SPLICES*SPLICES-1:0] previous;
+
+  always @* begin : chains
+    integer slot_index;
+    integer other;
+    integer between;
+    reg [TICKET_W-1:0] age;
+    for (slot_index = 0; slot_index < SPLICES; slot_index = slot_index + 1) begin
+      for (other = 0; other < SPLICES; other = other + 1) begin
+        age = splice_ticket[other*TICKET_W+:TICKET_W] -
+            splice_ticket[slot_index*TICKET_W+:TICKET_W];
+        older[slot_index*SPLICES+other] = (other != slot_index) && splice_valid[other] &&
+            age[TICKET_W-1];
+        earlier[slot_index*SPLICES+other] = older[slot_index*SPLICES+other] &&
+            (splice_queue[other*QUEUE_W+:QUEUE_W] == splice_queue[slot_index*QUEUE_W+:QUEUE_W]);
+      end
+    end
+    for (slot_index = 0; slot_index < SPLICES; slot_index = slot_index + 1) begin
+      for (other = 0; other < SPLICES; other = other + 1) begin
+        previous[slot_index*SPLICES+other] = earlier[slot_index*SPLICES+other];
+        for (between = 0; between < SPLICES; between = between + 1) begin
+          if (earlier[slot_index*SPLICES+between] && earlier[between*SPLICES+other]) begin
+            previous[slot_index*SPLICES+other] = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   genvar slot;
   generate
     for (slot = 0; slot < SPLICES; slot = slot + 1) begin : g_splice
-      wire [QUEUE_W-1:0] queue = splice_queue[slot*QUEUE_W+:QUEUE_W];
-      wire [ CELL_W-1:0] first_cell = splice_first_cell[slot*CELL_W+:CELL_W];
-      reg  [  LANES-1:0] unlinked;
-      reg  [  LANES-1:0] walked;
+      wire [ QUEUE_W-1:0] queue = splice_queue[slot*QUEUE_W+:QUEUE_W];
+      wire [  CELL_W-1:0] first_cell = splice_first_cell[slot*CELL_W+:CELL_W];
+      wire [ SPLICES-1:0] ahead = earlier[slot*SPLICES+:SPLICES];
+      wire [ SPLICES-1:0] behind_one = previous[slot*SPLICES+:SPLICES];
+      wire                chained = |ahead;
+      reg  [   LANES-1:0] unlinked;
+      reg  [   LANES-1:0] walked;
 
       always @* begin : lanes
         integer index;
@@ -391,7 +432,6 @@ module sbm_link_queues #(
         end
       end
 
-      wire [SEQ_W-1:0] seq = splice_seq_reg[queue];
       wire single = one_packet(
           before_head,
           before_head_record[SEQ_LSB+:SEQ_W],
@@ -402,16 +442,52 @@ module sbm_link_queues #(
       // the unlink of the same cycle leaves a live tail
       wire evicted = (|(walk_tail_evicted & walked)) && !from_unlink;
 
+      // the packet this slot follows: the queue's tail, or the slot before it
+      reg [RANK_W-1:0] rank;
+      reg [CELL_W-1:0] previous_cell;
+      reg [REC_W-1:0] previous_record;
+      reg [CELL_W-1:0] next_cell;
+      reg followed;
+
+      always @* begin : neighbours
+        integer index;
+        rank            = {RANK_W{1'b0}};
+        previous_cell   = {CELL_W{1'b0}};
+        previous_record = {REC_W{1'b0}};
+        next_cell       = {CELL_W{1'b0}};
+        followed        = 1'b0;
+        for (index = 0; index < SPLICES; index = index + 1) begin
+          rank = rank + {{(RANK_W - 1) {1'b0}}, ahead[index]};
+          previous_cell = previous_cell |
+              (splice_first_cell[index*CELL_W+:CELL_W] & {CELL_W{behind_one[index]}});
+          previous_record = previous_record |
+              (splice_record[index*REC_W+:REC_W] & {REC_W{behind_one[index]}});
+          if (splice[index] && previous[index*SPLICES+slot]) begin
+            followed  = 1'b1;
+            next_cell = splice_first_cell[index*CELL_W+:CELL_W];
+          end
+        end
+      end
+
+      // a lead on an empty queue is the head, whose record stays in the registers
+      wire follows_head = chained && (rank == {{(RANK_W - 1) {1'b0}}, 1'b1}) && !before_present;
+      wire [CELL_W-1:0] old_tail = chained ? previous_cell : before_tail;
+      wire [REC_W-1:0] old_record = chained ? previous_record : before_tail_record;
+      wire [SEQ_W-1:0] seq = splice_seq_reg[queue] + {{(SEQ_W - RANK_W) {1'b0}}, rank};
+
       assign splice_present[slot] = before_present;
-      assign splice_head[slot*CELL_W+:CELL_W] = before_head;
-      assign splice_head_record[slot*REC_W+:REC_W] = before_head_record;
-      assign splice_old_tail[slot*CELL_W+:CELL_W] = before_tail;
-      assign splice_old_record[slot*REC_W+:REC_W] = set_next(before_tail_record, first_cell);
-      assign splice_single[slot] = single;
+      assign splice_lead[slot] = !chained;
+      assign splice_followed[slot] = followed;
+      assign splice_head[slot*CELL_W+:CELL_W] = before_present ? before_head : first_cell;
+      assign splice_head_record[slot*REC_W+:REC_W] =
+          !before_present ? set_next(splice_record[slot*REC_W+:REC_W], next_cell) :
+          single ? set_next(before_tail_record, first_cell) : before_head_record;
+      assign splice_old_tail[slot*CELL_W+:CELL_W] = old_tail;
+      assign splice_old_record[slot*REC_W+:REC_W] = set_next(old_record, first_cell);
       assign splice_seq[slot*SEQ_W+:SEQ_W] = seq;
       assign splice_record[slot*REC_W+:REC_W] = {
         seq,
-        before_present ? before_tail : {CELL_W{1'b0}},
+        (chained || before_present) ? old_tail : {CELL_W{1'b0}},
         {CELL_W{1'b0}},
         splice_second_cell[slot*CELL_W+:CELL_W],
         splice_last_cell[slot*CELL_W+:CELL_W],
@@ -419,27 +495,26 @@ module sbm_link_queues #(
         splice_last_count[slot*COUNT_W+:COUNT_W],
         splice_length[slot*LEN_W+:LEN_W]
       };
-      assign old_tail_push[slot] = splice_valid[slot] && before_present && !single && !evicted;
-      assign old_tail_bank[slot*BANK_W+:BANK_W] = before_tail[CHUNK_SHIFT+:BANK_W];
+      assign old_tail_push[slot] = splice_valid[slot] &&
+          (chained ? !follows_head : (before_present && !single && !evicted));
+      assign old_tail_bank[slot*BANK_W+:BANK_W] = old_tail[`SBM_RECORD_BANK_LSB+:BANK_W];
       assign slot_unlinked[slot*LANES+:LANES] = unlinked;
 
       reg meets;
 
-      // at most 40 tickets are live, so the sign of the difference orders them
-      always @* begin : ahead
+      always @* begin : shared_bank
         integer index;
-        reg [TICKET_W-1:0] age;
         meets = 1'b0;
         for (index = 0; index < SPLICES; index = index + 1) begin
-          age = splice_ticket[index*TICKET_W+:TICKET_W] - splice_ticket[slot*TICKET_W+:TICKET_W];
-          if ((index != slot) && age[TICKET_W-1] && old_tail_push[index] &&
+          if (older[slot*SPLICES+index] && old_tail_push[index] &&
               (old_tail_bank[index*BANK_W+:BANK_W] == old_tail_bank[slot*BANK_W+:BANK_W])) begin
             meets = 1'b1;
           end
         end
       end
 
-      assign splice_defer[slot] = old_tail_push[slot] && meets;
+      assign bank_wait[slot] = old_tail_push[slot] && meets;
+      assign splice_defer[slot] = bank_wait[slot] || (|(ahead & bank_wait));
 
       assign splice[slot] = splice_valid[slot] && record_room && !splice_defer[slot];
       assign write_old_tail[slot] = splice[slot] && old_tail_push[slot];
@@ -482,9 +557,10 @@ module sbm_link_queues #(
       detach_wait_reg <= detach_grant & ~unlink_hit & keep_read;
       ahead_valid_reg <= (ahead_valid_reg | detach_wait_reg) & ~detach_apply & ~unlink_hit &
           keep_read;
+      // the newest packet of each chain leaves the splice count
       for (i = 0; i < SPLICES; i = i + 1) begin
-        if (splice[i]) begin
-          present_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= 1'b1;
+        if (splice[i]) present_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= 1'b1;
+        if (splice[i] && !splice_followed[i]) begin
           splice_seq_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_seq[i*SEQ_W+:SEQ_W] + 1'b1;
         end
       end
@@ -499,7 +575,7 @@ module sbm_link_queues #(
       end
       if (detach_grant[i]) begin
         detach_next_reg[i] <= detach_addr[i*CELL_W+:CELL_W];
-        detach_bank_reg[i] <= detach_addr[i*CELL_W+CHUNK_SHIFT+:BANK_W];
+        detach_bank_reg[i] <= detach_addr[i*CELL_W+`SBM_RECORD_BANK_LSB+:BANK_W];
       end
       if (detach_wait_reg[i] && !ahead_valid_reg[i]) begin
         ahead_record_reg[i*REC_W+:REC_W] <= detach_read_record[i*REC_W+:REC_W];
@@ -513,21 +589,17 @@ module sbm_link_queues #(
         tail_record_reg[i*REC_W+:REC_W] <= unlink_hit_tail_record[i*REC_W+:REC_W];
       end
     end
-    for (i = 0; i < SPLICES; i = i + 1) begin
-      if (splice[i]) begin
-        tail_cell_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_first_cell[i*CELL_W+:CELL_W];
-        tail_record_reg[splice_queue[i*QUEUE_W+:QUEUE_W]*REC_W+:REC_W] <=
-            splice_record[i*REC_W+:REC_W];
-        if (!splice_present[i]) begin
-          head_cell_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_first_cell[i*CELL_W+:CELL_W];
-          head_record_reg[splice_queue[i*QUEUE_W+:QUEUE_W]*REC_W+:REC_W] <=
-              splice_record[i*REC_W+:REC_W];
-        end else begin
-          head_cell_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_head[i*CELL_W+:CELL_W];
-          head_record_reg[splice_queue[i*QUEUE_W+:QUEUE_W]*REC_W+:REC_W] <=
-              splice_single[i] ? splice_old_record[i*REC_W+:REC_W] :
-              splice_head_record[i*REC_W+:REC_W];
-        end
+    // the newest packet of a chain is the tail, and its lead sets the head
+    for (i = 0; i < SPLICES; i = i + 1) begin : splice_registers
+      reg [QUEUE_W-1:0] target;
+      target = splice_queue[i*QUEUE_W+:QUEUE_W];
+      if (splice[i] && !splice_followed[i]) begin
+        tail_cell_reg[target] <= splice_first_cell[i*CELL_W+:CELL_W];
+        tail_record_reg[target*REC_W+:REC_W] <= splice_record[i*REC_W+:REC_W];
+      end
+      if (splice[i] && splice_lead[i]) begin
+        head_cell_reg[target] <= splice_head[i*CELL_W+:CELL_W];
+        head_record_reg[target*REC_W+:REC_W] <= splice_head_record[i*REC_W+:REC_W];
       end
     end
   end
@@ -595,7 +667,7 @@ module sbm_link_queues #(
     end
   endgenerate
 
-  assign snoop_valid = splice & splice_present;
+  assign snoop_valid = splice & splice_present & splice_lead;
   assign snoop_queue = splice_queue;
   assign snoop_old_tail = splice_old_tail;
   assign snoop_cell = splice_first_cell;

@@ -31,7 +31,7 @@ module sbm_link_records #(
   localparam LANES = `SBM_PIPES;
   localparam BANKS = 1 << BANK_W;
   localparam ROW_W = CELL_W - BANK_W;
-  localparam CHUNK_SHIFT = `SBM_CHUNK_SHIFT;
+  localparam BANK_LSB = `SBM_RECORD_BANK_LSB;
   localparam PTR_W = $clog2(WRITE_DEPTH);
   localparam COUNT_W = PTR_W + 1;
   // One splice and the unlink writing the bank, plus a splice between a read
@@ -60,21 +60,21 @@ module sbm_link_records #(
       /* verilator lint_off UNUSEDSIGNAL */
       wire [CELL_W-1:0] address = detach_addr[entry*CELL_W+:CELL_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign detach_row[entry*ROW_W+:ROW_W] = `SBM_LINK_ROW(address, CELL_W, BANK_W);
+      assign detach_row[entry*ROW_W+:ROW_W] = `SBM_RECORD_ROW(address, CELL_W, BANK_W);
     end
     for (entry = 0; entry < LANES; entry = entry + 1) begin : g_walk_row
       // the bank bits are left out of the row
       /* verilator lint_off UNUSEDSIGNAL */
       wire [CELL_W-1:0] address = walk_addr[entry*CELL_W+:CELL_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign walk_row[entry*ROW_W+:ROW_W] = `SBM_LINK_ROW(address, CELL_W, BANK_W);
+      assign walk_row[entry*ROW_W+:ROW_W] = `SBM_RECORD_ROW(address, CELL_W, BANK_W);
     end
     for (entry = 0; entry < PUSHES; entry = entry + 1) begin : g_push_row
       // the bank bits are left out of the row
       /* verilator lint_off UNUSEDSIGNAL */
       wire [CELL_W-1:0] address = push_cell[entry*CELL_W+:CELL_W];
       /* verilator lint_on UNUSEDSIGNAL */
-      assign push_row[entry*ROW_W+:ROW_W] = `SBM_LINK_ROW(address, CELL_W, BANK_W);
+      assign push_row[entry*ROW_W+:ROW_W] = `SBM_RECORD_ROW(address, CELL_W, BANK_W);
     end
   endgenerate
 
@@ -102,15 +102,15 @@ module sbm_link_records #(
         integer index;
         for (index = 0; index < LANES; index = index + 1) begin
           walk_here[index] = walk_request[index] &&
-              (walk_addr[index*CELL_W+CHUNK_SHIFT+:BANK_W] == BANK_INDEX);
+              (walk_addr[index*CELL_W+BANK_LSB+:BANK_W] == BANK_INDEX);
         end
         for (index = 0; index < QUEUES; index = index + 1) begin
           detach_here[index] = detach_request[index] &&
-              (detach_addr[index*CELL_W+CHUNK_SHIFT+:BANK_W] == BANK_INDEX);
+              (detach_addr[index*CELL_W+BANK_LSB+:BANK_W] == BANK_INDEX);
         end
         for (index = 0; index < PUSHES; index = index + 1) begin
           push_here[index] = push[index] &&
-              (push_cell[index*CELL_W+CHUNK_SHIFT+:BANK_W] == BANK_INDEX);
+              (push_cell[index*CELL_W+BANK_LSB+:BANK_W] == BANK_INDEX);
         end
       end
 

@@ -42,9 +42,9 @@ module sbm_link_mem_checker #(
     input logic [             31:0] done_ticket,
     input logic [              3:0] commit_busy,
     input logic [              3:0] slot_take,
-    input logic [              3:0] slot_held,
     input logic [              3:0] splice,
     input logic [             23:0] splice_queue,
+    input logic [             31:0] splice_ticket,
     input logic                     record_room
 );
 
@@ -147,8 +147,8 @@ module sbm_link_mem_checker #(
         if (other != lane && unlink_offer[other] &&
             (walk_queue[other*6+:6] == walk_queue[lane*6+:6] ||
             (pred_write[lane] && pred_write[other] &&
-            walk_pred_cell[other*CELL_W+`SBM_CHUNK_SHIFT+:BANK_W] ==
-            walk_pred_cell[lane*CELL_W+`SBM_CHUNK_SHIFT+:BANK_W])))
+            walk_pred_cell[other*CELL_W+`SBM_RECORD_BANK_LSB+:BANK_W] ==
+            walk_pred_cell[lane*CELL_W+`SBM_RECORD_BANK_LSB+:BANK_W])))
           unlink_blocked[lane] = 1'b1;
       end
     end
@@ -240,7 +240,9 @@ module sbm_link_mem_checker #(
     assert property (done_take[pipe] |-> done_valid[pipe] && !(|build_write_valid[2*pipe+:2]));
   end
 
-  // the packets spliced in one cycle are on distinct queues, from busy slots
+  // packets are spliced from busy slots, and a slot is refilled only when free
+  wire [3:0] slot_held = commit_busy & ~splice;
+
   a_splice_busy :
   assert property ((splice & ~commit_busy) == '0);
   a_take_free :
@@ -267,10 +269,14 @@ module sbm_link_mem_checker #(
     assert property (commit_busy[slot] && record_room && !splice[slot] |->
         slot_wait[slot] < SLOT_WAIT);
 
-    for (genvar other = slot + 1; other < 4; other++) begin : g_other
-      a_splice_queues_apart :
-      assert property (commit_busy[slot] && commit_busy[other] |->
-          splice_queue[slot*6+:6] != splice_queue[other*6+:6]);
+    // a packet of a queue is spliced only with every older packet of that queue in the slots
+    for (genvar other = 0; other < 4; other++) begin : g_other
+      if (other != slot) begin : g_pair
+        wire [7:0] age = splice_ticket[other*8+:8] - splice_ticket[slot*8+:8];
+        a_splice_ticket_order :
+        assert property (splice[slot] && commit_busy[other] && age[7] &&
+            splice_queue[other*6+:6] == splice_queue[slot*6+:6] |-> splice[other]);
+      end
     end
   end
 
@@ -352,7 +358,7 @@ module sbm_link_queues_checker #(
   end
 
   function automatic logic [BANK_W-1:0] bank_of(input logic [CELL_W-1:0] address);
-    return address[`SBM_CHUNK_SHIFT+:BANK_W];
+    return address[`SBM_RECORD_BANK_LSB+:BANK_W];
   endfunction
 
   // the old tails of one cycle's splices go to distinct banks
