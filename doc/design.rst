@@ -144,8 +144,8 @@ on one queue consistent.
 
 * The commits of a queue are spliced in ticket order. Packet ends take a
   ticket in the cycle of their last ``m_wr`` handshake, in pipe order within
-  a cycle. Up to four packets are spliced in a cycle, each on a different
-  queue, and a splice waits for no walk.
+  a cycle. Up to four packets are spliced in a cycle, several of them on one
+  queue if need be, and a splice waits for no walk.
 * A walk starts only when every packet of the queue committed before its
   claim is spliced and no start is pending on the queue. While the walk
   runs, ``po_queue_busy`` holds the queue's ``lm_head_valid`` low, so no
@@ -568,26 +568,39 @@ When a packet's last beat is handshaked, the packet takes a commit ticket.
 The commit path looks at the next four tickets in each cycle (the picks)
 and takes them in ticket order into four ``sbm_link_commit`` slots. A pick
 is taken once its builder holds it and has no write left, and the picks
-stop at the first one that is missing, whose queue is that of an earlier
-pick or of a slot that is not spliced in the cycle, or for which no slot is
-free. A slot is free when empty or when its packet is spliced in the cycle,
-so the packets in the slots are always on different queues and the commits
-of a queue are spliced in ticket order. Each slot is spliced after its
-queue's tail as soon as the record write queues have room. The tail
-registers take the new packet, and the old tail's record is queued for the
-record RAM. Two old tails of one cycle never go to the same record bank.
-Of two slots whose old tails share a bank, the one with the older ticket
-goes first. A slot refilled in a cycle holds a newer ticket than every slot
-already waiting, so each cycle in which a slot is held back for its bank
-splices one of the at most three older slots, and a slot is held back in at
-most three cycles with record room. The link memory checker's ``a_slot_wait``
-checks this bound.
-When a walker unlinks on the spliced queue in the same cycle, the splice
+stop at the first one that is missing or for which no slot is free. A slot
+is free when empty or when its packet is spliced in the cycle. The slots can
+hold several packets of one queue, so an incast of every pipe to one queue
+commits up to four packets a cycle.
+
+The slots of one queue are spliced in one cycle as a chain in ticket order.
+The oldest of them, the lead, is spliced after the queue's tail, and each
+later one after the slot before it, whose record takes its first cell as
+``next``. The tail registers take the newest packet of the chain, and the
+queue's splice count rises by the length of the chain. Each slot queues at
+most one record for the record RAM, the one of the packet that it follows.
+The lead queues the old tail's record, unless the old tail is the head held
+in the registers, whose record is updated there, or a walk is evicting it. A
+later slot queues the record of the slot before it, unless that slot is the
+lead on a queue that was empty, which is then the head. A chained record is
+in its write queue from the next cycle on, before any reader can know its
+address, and reads of a queued row return the queued record.
+
+One cycle's splice writes never go to the same record bank. Of two slots
+whose writes share a bank, the one with the older ticket goes first, and a
+slot also waits while any older slot of its queue waits, so the commits of a
+queue are spliced in ticket order. A slot refilled in a cycle holds a newer
+ticket than every slot already waiting, so each cycle with record room
+splices the oldest waiting slot, and a slot is held back in at most three
+cycles with record room. The link memory checker's ``a_slot_wait`` checks
+this bound and ``a_splice_ticket_order`` the order.
+When a walker unlinks on the spliced queue in the same cycle, the lead
 follows the tail that the unlink leaves, and the bank test uses that tail as
 well. If the unlink removes the tail, its old tail is the packet below the
-span, which can share a bank with the old tail of another slot. The
-assertion ``a_splice_banks_apart`` checks the banks of the old tails
-actually written. A walker on the spliced queue sees that queue's splice only.
+span, which can share a bank with the write of another slot. The
+assertion ``a_splice_banks_apart`` checks the banks of the records
+actually written. A walker sees only the lead's splice on its queue, the
+one that follows the tail it knows.
 
 Four walkers, one per lane, run at once on four different queues. The
 push-out engine never gives two lanes the same queue, so the walkers share
@@ -660,12 +673,16 @@ chosen read kept until its grant.
 Banks
 ^^^^^
 
-Both RAMs are split into 16 banks by bits 5 to 2 of the cell address, the
-low bits of the chunk index. The four cells of a chunk share a bank, and
-consecutive chunks fall on different banks. A run entry is stored in the
-bank of the run's first cell, and a packet record in the bank of the
-packet's first cell. Each bank is one ``sbm_ram_sp``. At reduced sizes the
-bank field is narrower (``SBM_LINK_BANK_W``), two banks at 16 cells.
+Both RAMs are split into 16 banks. The link RAM is banked by bits 5 to 2
+of the cell address, the low bits of the chunk index, so the four cells of a
+chunk share a bank and consecutive chunks fall on different banks. A run
+entry is stored in the bank of the run's first cell. The record RAM is
+banked by bits 3 to 0 of the cell address (``SBM_RECORD_BANK_LSB``), and a
+packet record is stored in the bank of the packet's first cell. The one-cell
+packets that a queue receives from one chunk then fall on different record
+banks, and a chain of them is spliced in one cycle. Each bank is one
+``sbm_ram_sp``. At reduced sizes the bank field is narrower
+(``SBM_LINK_BANK_W``), two banks at 16 cells.
 
 The link RAM has 20 clients: the two write ports of each of the four
 builders, the four walkers and the eight dequeue readers. Every client holds
@@ -678,7 +695,7 @@ granted on.
 
 The record RAM banks each have a write queue of eight records. An unlink
 pushes the records of the packets below and above the span, and a splice
-pushes the old tail's record. At most one splice writes a bank in a cycle,
+pushes the record of the packet it follows. At most one splice writes a bank in a cycle,
 so a cycle pushes at most three writes to a bank. A
 bank serves reads first: the head advances of queues whose next record lies
 in the bank, in rotating order among the 64 queues, alternating with the

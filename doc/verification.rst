@@ -632,8 +632,8 @@ Checker                            Main properties
                                    with legal and distinct cells, appends equal to the beats.
 ``sbm_link_mem_checker``           A beat taken in every cycle its builder is free, builder
                                    writes and finished packets held until taken, splices of one
-                                   cycle on different queues and record banks, commit slots
-                                   filled only when free,
+                                   cycle on different record banks and of one queue in ticket
+                                   order, commit slots filled only when free,
                                    one link RAM grant per cycle, walks and runs held per lane,
                                    no two walkers on one queue, unlinks of one cycle on
                                    different queues and record banks, a held unlink only for
