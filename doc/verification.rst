@@ -331,6 +331,10 @@ Test                         What it covers
 ``rate_ingress_129``         empty buffer, every committed packet requested at once. Decisions
                              a cycle against the offer and descriptor ready (see Rates). Both
                              builds, and the 64-byte run also at ``READ_LATENCY`` 15.
+                             ``rate_ingress_one_queue_64`` and ``_129`` send every descriptor
+                             to one queue (both builds), and ``rate_ingress_few_queues_64`` and
+                             ``_129`` to two, three and four queues of distinct ports in three
+                             rounds (PO build).
 ``rate_dequeue_64``,         Every port backlogged with 64-byte or 129-byte packets and
 ``rate_dequeue_129``         requested whenever it is ready. Packets a cycle per port (see
                              Rates). Both builds, and the 64-byte run also at
@@ -373,29 +377,38 @@ not drawn at random, and an offer that the pipe cannot present at once waits
 in the source. A port's 100 Gb/s gives 0.372 one-cell and 0.210 two-cell
 packets a cycle.
 
-============================== ====================================== ==================================
-Run                            Window                                 Passes when
-============================== ====================================== ==================================
-``rate_ingress_jumbo``         1,200 cycles, from 144 cycles after    Every pipe takes at least 1.99
-                               the last pipe's first address beat.    addresses a cycle (2.00 required).
-                               At its end the model must still hold   The run fails if any verdict is not
-                               72 free cells.                         ``ADMIT``.
-``rate_ingress_64``,           6,000 cycles, from 200 cycles after    The descriptors taken in the window
-``rate_ingress_129``           the sweep. Random ports and classes.   reach those offered in it less two
-                               Each committed packet is requested     a pipe (2.976 and 1.678 a cycle
-                               on its port, presented two cycles      offered), and ``s_desc_ready`` is
-                               after its last address behind the      high in at least 99.9 % of cycles.
-                               port's earlier requests.
-                                                                      Any verdict other than ``ADMIT``
-                                                                      fails the run.
-``rate_dequeue_64``,           2,500 cycles, from 64 cycles after     Every port carries at least 0.372
-``rate_dequeue_129``,          the first request, or fewer once a     (64 bytes) or 0.210 (129 bytes)
-``rate_dequeue_64_one_class``  port has no class with more than 8     non-empty responses a cycle. A
-                               packets. Three quarters of the buffer  window shorter than 1,000 cycles
-                               is filled first. A request is always   voids and fails the run.
-                               valid, for a random class with more
-                               than 8 packets.
-============================== ====================================== ==================================
+=============================== ====================================== ==================================
+Run                             Window                                 Passes when
+=============================== ====================================== ==================================
+``rate_ingress_jumbo``          1,200 cycles, from 144 cycles after    Every pipe takes at least 1.99
+                                the last pipe's first address beat.    addresses a cycle (2.00 required).
+                                At its end the model must still hold   The run fails if any verdict is not
+                                72 free cells.                         ``ADMIT``.
+``rate_ingress_64``,            6,000 cycles, from 200 cycles after    The descriptors taken in the window
+``rate_ingress_129``            the sweep. Random ports and classes.   reach those offered in it less two
+                                Each committed packet is requested     a pipe (2.976 and 1.678 a cycle
+                                on its port, presented two cycles      offered), and ``s_desc_ready`` is
+                                after its last address behind the      high in at least 99.9 % of cycles.
+                                port's earlier requests.
+                                                                       Any verdict other than ``ADMIT``
+                                                                       fails the run.
+``rate_ingress_one_queue_64``,  6,000 cycles as above, at 65,536       As above, in every round. Any
+``rate_ingress_one_queue_129``, cells, which hold what the queues gain verdict other than ``ADMIT`` fails
+``rate_ingress_few_queues_64``, in the window. Every descriptor names  the run.
+``rate_ingress_few_queues_129`` one queue, or in the few-queue runs
+                                one of two, three or four queues of
+                                distinct ports. The queues are drawn
+                                once from the seed. The few-queue runs
+                                have three rounds, each with its own
+                                reset and window.
+``rate_dequeue_64``,            2,500 cycles, from 64 cycles after     Every port carries at least 0.372
+``rate_dequeue_129``,           the first request, or fewer once a     (64 bytes) or 0.210 (129 bytes)
+``rate_dequeue_64_one_class``   port has no class with more than 8     non-empty responses a cycle. A
+                                packets. Three quarters of the buffer  window shorter than 1,000 cycles
+                                is filled first. A request is always   voids and fails the run.
+                                valid, for a random class with more
+                                than 8 packets.
+=============================== ====================================== ==================================
 
 Corner cases of the requirements
 --------------------------------
@@ -922,6 +935,20 @@ Run                            Result      Note
 ``rate_ingress_129``           Passes      Both builds. 1.6780 decisions a cycle against
                                            1.6780 offered, descriptor ready in 100 % of
                                            cycles.
+``rate_ingress_one_queue_64``  Fails       Both builds, queue 6/5. 1.0000 decisions a cycle
+                                           against 2.9767 offered, descriptor ready in
+                                           25.0 % of cycles, 12,136 descriptors waiting at
+                                           the end.
+``rate_ingress_one_queue_129`` Fails       Both builds, queue 6/5. 1.0000 decisions a cycle
+                                           against 1.6780 offered, descriptor ready in
+                                           25.0 % of cycles.
+``rate_ingress_few_queues_64`` Fails       With two, three and four queues 1.3787, 1.7087
+                                           and 1.9127 decisions a cycle against 2.9767
+                                           offered, descriptor ready in 34.5, 42.7 and
+                                           47.8 % of cycles. ``rate_ingress_few_queues_129``
+                                           fails with two queues, 1.3987 decisions a cycle
+                                           against 1.6780 offered and ready in 37.8 % of
+                                           cycles, and keeps up with three and four.
 ``rate_dequeue_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
                                            0.6976 packets a cycle on the slowest port over
                                            2,004 cycles (0.7310 over 1,922 at

@@ -19,6 +19,7 @@ int rate_fill_length = 0;
 bit rate_line_source = 0;
 int rate_line_length = 0;
 int rate_credit[NUM_PIPES];
+int rate_queues[$];
 bit rate_commit_requests = 0;
 int rate_requested[NUM_QUEUES];
 bit rate_scheduler = 0;
@@ -64,12 +65,41 @@ function automatic void rate_clear();
   end
 endfunction
 
+// a random queue of rate_queues, or of all 64 while it is empty
 function automatic descriptor_t rate_descriptor(int length);
   descriptor_t d;
-  d.port = $urandom_range(NUM_PORTS - 1);
-  d.cls = $urandom_range(7);
+  if (rate_queues.size() != 0) begin
+    int queue = rate_queues[$urandom_range(rate_queues.size() - 1)];
+    d.port = queue / 8;
+    d.cls = queue % 8;
+  end else begin
+    d.port = $urandom_range(NUM_PORTS - 1);
+    d.cls = $urandom_range(7);
+  end
   d.length = length;
   return d;
+endfunction
+
+// count queues of distinct ports, each of a random class
+function automatic void rate_pick_queues(int count);
+  int ports[NUM_PORTS];
+  for (int j = 0; j < NUM_PORTS; j++) ports[j] = j;
+  for (int j = NUM_PORTS - 1; j > 0; j--) begin
+    int other = $urandom_range(j);
+    int swap = ports[j];
+    ports[j] = ports[other];
+    ports[other] = swap;
+  end
+  rate_queues.delete();
+  for (int k = 0; k < count; k++) rate_queues.push_back(ports[k] * 8 + $urandom_range(7));
+endfunction
+
+function automatic string rate_queue_names();
+  string names = "";
+  foreach (rate_queues[k])
+    names = {names, (k == 0) ? "" : " ", $sformatf("%0d/%0d", rate_queues[k] / 8,
+                                                   rate_queues[k] % 8)};
+  return names;
 endfunction
 
 // a random class of the port with packets to spare, -1 for none
@@ -205,6 +235,8 @@ task automatic test_rate_ingress_line(int length, string name);
   int window = target_plusarg("RATE_CYCLES", 6000);
   int codes_before[8] = verdict_count;
   int backlog;
+  int free_cells;
+  int dequeued = 0;
   real offered_rate;
   real decision_rate;
   real ready_percent;
@@ -225,14 +257,18 @@ task automatic test_rate_ingress_line(int length, string name);
   while (rate_window_cycles < window) @(negedge clk);
   rate_measure = 0;
   backlog = rate_backlog();
+  free_cells = free_cell_count();
   rate_stop_ingress();
   rate_commit_requests = 0;
 
   offered_rate = ratio(rate_offered, rate_window_cycles);
   decision_rate = ratio(rate_decisions, rate_window_cycles);
   ready_percent = 100.0 * ratio(rate_ready_cycles, rate_window_cycles);
+  for (int j = 0; j < NUM_PORTS; j++) dequeued += rate_packets[j];
   $display("%s: %0d descriptors offered and %0d decided in %0d cycles, %0d waiting at the end, descriptor ready in %0d cycles",
            name, rate_offered, rate_decisions, rate_window_cycles, backlog, rate_ready_cycles);
+  $display("%s: %0d packets dequeued in the window, %0d of %0d cells free at its end", name,
+           dequeued, free_cells, NUM_CELLS);
   $display("RATIO %s_decisions %0.4f a cycle, offered %0.4f", name, decision_rate, offered_rate);
   $display("RATIO %s_ready %0.4f %% of cycles, required %0.1f %%", name, ready_percent,
            INGRESS_READY_LIMIT);
@@ -245,6 +281,27 @@ task automatic test_rate_ingress_line(int length, string name);
   check(ready_percent >= INGRESS_READY_LIMIT, $sformatf(
         "%s: descriptor ready in %0.4f %% of cycles, required %0.1f %%", name, ready_percent,
         INGRESS_READY_LIMIT));
+endtask
+
+// The line source names count queues of distinct ports, drawn once, in place of all 64.
+task automatic test_rate_ingress_queues(int length, int count, string name);
+  rate_pick_queues(count);
+  $display("[%0d] %s: queues %s (port/class)", cycle, name, rate_queue_names());
+  test_rate_ingress_line(length, name);
+  rate_queues.delete();
+endtask
+
+// Rounds of two, three and four queues, each after its own reset.
+task automatic test_rate_ingress_few_queues(int length, string name);
+  for (int count = 2; count <= 4; count++) begin
+    if (count > 2) begin
+      for (int j = 0; j < NUM_PORTS; j++) directed_deq[j].delete();
+      while (s_deq_valid != 0) @(posedge clk);
+      apply_reset(8);
+      wait_initialization();
+    end
+    test_rate_ingress_queues(length, count, $sformatf("%s_%0d_queues", name, count));
+  end
 endtask
 
 // Every port holds many packets of one length, the scheduler asks whenever a port is ready.
@@ -299,8 +356,9 @@ endtask
 
 function automatic bit is_rate_test(string name);
   case (name)
-    "rate_ingress_jumbo", "rate_ingress_64", "rate_ingress_129", "rate_dequeue_64",
-        "rate_dequeue_129", "rate_dequeue_64_one_class":
+    "rate_ingress_jumbo", "rate_ingress_64", "rate_ingress_129", "rate_ingress_one_queue_64",
+        "rate_ingress_one_queue_129", "rate_ingress_few_queues_64", "rate_ingress_few_queues_129",
+        "rate_dequeue_64", "rate_dequeue_129", "rate_dequeue_64_one_class":
     return 1;
     default: return 0;
   endcase
@@ -313,6 +371,10 @@ task automatic run_rate_test(string name);
     "rate_ingress_jumbo": test_rate_ingress_jumbo();
     "rate_ingress_64": test_rate_ingress_line(64, name);
     "rate_ingress_129": test_rate_ingress_line(129, name);
+    "rate_ingress_one_queue_64": test_rate_ingress_queues(64, 1, name);
+    "rate_ingress_one_queue_129": test_rate_ingress_queues(129, 1, name);
+    "rate_ingress_few_queues_64": test_rate_ingress_few_queues(64, name);
+    "rate_ingress_few_queues_129": test_rate_ingress_few_queues(129, name);
     "rate_dequeue_64": test_rate_dequeue(64, 0, RATE_DEQUEUE_64, name);
     "rate_dequeue_129": test_rate_dequeue(129, 0, RATE_DEQUEUE_129, name);
     "rate_dequeue_64_one_class": test_rate_dequeue(64, 1, RATE_DEQUEUE_64, name);
