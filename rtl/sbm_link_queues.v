@@ -87,6 +87,7 @@ module sbm_link_queues #(
   localparam BANKS = 1 << BANK_W;
 
   integer i;
+  integer order;
 
   function [REC_W-1:0] set_next;
     input [REC_W-1:0] record;
@@ -309,7 +310,8 @@ module sbm_link_queues #(
 
   wire [       SPLICES-1:0] splice_present;
   wire [       SPLICES-1:0] splice_lead;
-  wire [       SPLICES-1:0] splice_followed;
+  wire [SPLICES*RANK_W-1:0] splice_rank;
+  wire [       SPLICES-1:0] splice_follows_head;
   wire [SPLICES*CELL_W-1:0] splice_head;
   wire [ SPLICES*REC_W-1:0] splice_head_record;
   wire [SPLICES*CELL_W-1:0] splice_old_tail;
@@ -446,26 +448,18 @@ module sbm_link_queues #(
       reg [RANK_W-1:0] rank;
       reg [CELL_W-1:0] previous_cell;
       reg [REC_W-1:0] previous_record;
-      reg [CELL_W-1:0] next_cell;
-      reg followed;
 
       always @* begin : neighbours
         integer index;
         rank            = {RANK_W{1'b0}};
         previous_cell   = {CELL_W{1'b0}};
         previous_record = {REC_W{1'b0}};
-        next_cell       = {CELL_W{1'b0}};
-        followed        = 1'b0;
         for (index = 0; index < SPLICES; index = index + 1) begin
           rank = rank + {{(RANK_W - 1) {1'b0}}, ahead[index]};
           previous_cell = previous_cell |
               (splice_first_cell[index*CELL_W+:CELL_W] & {CELL_W{behind_one[index]}});
           previous_record = previous_record |
               (splice_record[index*REC_W+:REC_W] & {REC_W{behind_one[index]}});
-          if (splice[index] && previous[index*SPLICES+slot]) begin
-            followed  = 1'b1;
-            next_cell = splice_first_cell[index*CELL_W+:CELL_W];
-          end
         end
       end
 
@@ -477,10 +471,11 @@ module sbm_link_queues #(
 
       assign splice_present[slot] = before_present;
       assign splice_lead[slot] = !chained;
-      assign splice_followed[slot] = followed;
+      assign splice_rank[slot*RANK_W+:RANK_W] = rank;
+      assign splice_follows_head[slot] = follows_head;
       assign splice_head[slot*CELL_W+:CELL_W] = before_present ? before_head : first_cell;
       assign splice_head_record[slot*REC_W+:REC_W] =
-          !before_present ? set_next(splice_record[slot*REC_W+:REC_W], next_cell) :
+          !before_present ? splice_record[slot*REC_W+:REC_W] :
           single ? set_next(before_tail_record, first_cell) : before_head_record;
       assign splice_old_tail[slot*CELL_W+:CELL_W] = old_tail;
       assign splice_old_record[slot*REC_W+:REC_W] = set_next(old_record, first_cell);
@@ -557,11 +552,14 @@ module sbm_link_queues #(
       detach_wait_reg <= detach_grant & ~unlink_hit & keep_read;
       ahead_valid_reg <= (ahead_valid_reg | detach_wait_reg) & ~detach_apply & ~unlink_hit &
           keep_read;
-      // the newest packet of each chain leaves the splice count
-      for (i = 0; i < SPLICES; i = i + 1) begin
-        if (splice[i]) present_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= 1'b1;
-        if (splice[i] && !splice_followed[i]) begin
-          splice_seq_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_seq[i*SEQ_W+:SEQ_W] + 1'b1;
+      // chains are applied in rank order, so the newest spliced packet leaves the count
+      for (order = 0; order < SPLICES; order = order + 1) begin
+        for (i = 0; i < SPLICES; i = i + 1) begin
+          if (splice[i] && (splice_rank[i*RANK_W+:RANK_W] == order[RANK_W-1:0])) begin
+            present_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= 1'b1;
+            splice_seq_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <=
+                splice_seq[i*SEQ_W+:SEQ_W] + 1'b1;
+          end
         end
       end
     end
@@ -589,17 +587,24 @@ module sbm_link_queues #(
         tail_record_reg[i*REC_W+:REC_W] <= unlink_hit_tail_record[i*REC_W+:REC_W];
       end
     end
-    // the newest packet of a chain is the tail, and its lead sets the head
-    for (i = 0; i < SPLICES; i = i + 1) begin : splice_registers
-      reg [QUEUE_W-1:0] target;
-      target = splice_queue[i*QUEUE_W+:QUEUE_W];
-      if (splice[i] && !splice_followed[i]) begin
-        tail_cell_reg[target] <= splice_first_cell[i*CELL_W+:CELL_W];
-        tail_record_reg[target*REC_W+:REC_W] <= splice_record[i*REC_W+:REC_W];
-      end
-      if (splice[i] && splice_lead[i]) begin
-        head_cell_reg[target] <= splice_head[i*CELL_W+:CELL_W];
-        head_record_reg[target*REC_W+:REC_W] <= splice_head_record[i*REC_W+:REC_W];
+    // Chains are applied in rank order, so the newest spliced packet is the
+    // tail. A lead on an empty queue is the head, and the next slot of its
+    // chain, when spliced, sets its next.
+    for (order = 0; order < SPLICES; order = order + 1) begin
+      for (i = 0; i < SPLICES; i = i + 1) begin : splice_registers
+        reg [QUEUE_W-1:0] target;
+        target = splice_queue[i*QUEUE_W+:QUEUE_W];
+        if (splice[i] && (splice_rank[i*RANK_W+:RANK_W] == order[RANK_W-1:0])) begin
+          tail_cell_reg[target] <= splice_first_cell[i*CELL_W+:CELL_W];
+          tail_record_reg[target*REC_W+:REC_W] <= splice_record[i*REC_W+:REC_W];
+          if (splice_lead[i]) begin
+            head_cell_reg[target] <= splice_head[i*CELL_W+:CELL_W];
+            head_record_reg[target*REC_W+:REC_W] <= splice_head_record[i*REC_W+:REC_W];
+          end
+          if (splice_follows_head[i]) begin
+            head_record_reg[target*REC_W+:REC_W] <= splice_old_record[i*REC_W+:REC_W];
+          end
+        end
       end
     end
   end

@@ -283,25 +283,24 @@ task automatic test_rate_ingress_line(int length, string name);
         INGRESS_READY_LIMIT));
 endtask
 
-// The line source names count queues of distinct ports, drawn once, in place of all 64.
+// The line source names count queues of distinct ports, drawn once, in place of all 64. One
+// port drains what the window stored far slower than four pipes filled it, so a reset ends the
+// round instead of a drain.
 task automatic test_rate_ingress_queues(int length, int count, string name);
   rate_pick_queues(count);
   $display("[%0d] %s: queues %s (port/class)", cycle, name, rate_queue_names());
   test_rate_ingress_line(length, name);
   rate_queues.delete();
+  for (int j = 0; j < NUM_PORTS; j++) directed_deq[j].delete();
+  while (s_deq_valid != 0) @(posedge clk);
+  apply_reset(8);
+  wait_initialization();
 endtask
 
-// Rounds of two, three and four queues, each after its own reset.
+// Rounds of two, three and four queues, each ended by a reset.
 task automatic test_rate_ingress_few_queues(int length, string name);
-  for (int count = 2; count <= 4; count++) begin
-    if (count > 2) begin
-      for (int j = 0; j < NUM_PORTS; j++) directed_deq[j].delete();
-      while (s_deq_valid != 0) @(posedge clk);
-      apply_reset(8);
-      wait_initialization();
-    end
+  for (int count = 2; count <= 4; count++)
     test_rate_ingress_queues(length, count, $sformatf("%s_%0d_queues", name, count));
-  end
 endtask
 
 // Every port holds many packets of one length, the scheduler asks whenever a port is ready.
