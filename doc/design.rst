@@ -574,17 +574,22 @@ hold several packets of one queue, so an incast of every pipe to one queue
 commits up to four packets a cycle.
 
 The slots of one queue are spliced in one cycle as a chain in ticket order.
-The oldest of them, the lead, is spliced after the queue's tail, and each
-later one after the slot before it, whose record takes its first cell as
-``next``. The tail registers take the newest packet of the chain, and the
-queue's splice count rises by the length of the chain. Each slot queues at
-most one record for the record RAM, the one of the packet that it follows.
-The lead queues the old tail's record, unless the old tail is the head held
-in the registers, whose record is updated there, or a walk is evicting it. A
-later slot queues the record of the slot before it, unless that slot is the
-lead on a queue that was empty, which is then the head. A chained record is
-in its write queue from the next cycle on, before any reader can know its
-address, and reads of a queued row return the queued record.
+The oldest of them, the lead, is spliced after the tail that this cycle's
+head advance and unlink on the queue leave, and each later one after the
+slot before it, whose record takes its first cell as ``next``. Every case
+below is decided on that state, after the head advance and unlink. The
+chain is applied to the registers in rank order, so the tail registers take
+its newest spliced packet, and the queue's splice count rises by the number
+spliced. Each slot queues at most one record for the record RAM, the one of
+the packet that it follows. The lead queues the old tail's record, unless
+the old tail is the head, whose record is updated in the registers, or a
+walk is evicting it. A later slot queues the record of the slot before it,
+unless that slot is the lead on an empty queue. The lead is then the head,
+and the later slot sets its ``next`` in the head registers. A chained record
+is in its write queue from the next cycle on, and reads of a queued row
+return the queued record. Only a walker learns a chained address in the
+splice cycle (below), and it reads the record no earlier than the next
+cycle.
 
 One cycle's splice writes never go to the same record bank. Of two slots
 whose writes share a bank, the one with the older ticket goes first, and a
@@ -600,7 +605,10 @@ well. If the unlink removes the tail, its old tail is the packet below the
 span, which can share a bank with the write of another slot. The
 assertion ``a_splice_banks_apart`` checks the banks of the records
 actually written. A walker sees only the lead's splice on its queue, the
-one that follows the tail it knows.
+one that follows the tail it knows. When its newest evicted packet is that
+tail, the lead becomes its successor, and the walker compares the successor
+with the tail registers in every cycle, so a lead that is not the newest of
+its chain is read from the record RAM before the unlink.
 
 Four walkers, one per lane, run at once on four different queues. The
 push-out engine never gives two lanes the same queue, so the walkers share
