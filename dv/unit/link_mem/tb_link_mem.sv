@@ -234,6 +234,71 @@ module tb_link_mem;
 
   always @(posedge clk) if (rst_n) settle_splices += $countones(walker_settle_splice);
 
+  // the splice slots, and what each one's queue held before its splice
+  localparam TICKET_W = 8;
+
+  logic [3:0] slot_present;
+  logic [3:0] slot_single;
+  logic [3:0] slot_unlinked;
+  logic [3:0] slot_tail_evicted;
+  logic [3:0] slot_started;
+
+  for (genvar slot = 0; slot < SPLICES; slot++) begin : g_slot
+    assign slot_present[slot] = dut.u_queues.g_splice[slot].before_present;
+    assign slot_single[slot] = dut.u_queues.g_splice[slot].single;
+    assign slot_unlinked[slot] = dut.u_queues.g_splice[slot].from_unlink;
+    assign slot_tail_evicted[slot] = dut.u_queues.g_splice[slot].evicted;
+    assign slot_started[slot] = dut.u_queues.g_splice[slot].from_detach;
+  end
+
+  // packet records, banked by the low cell bits: the ram rows and write queue of every bank
+  localparam REC_W = 34 + 4 * CELL_W;
+  localparam REC_LEN_W = 14;
+  localparam REC_LAST_LSB = 18;
+  localparam REC_NEXT_LSB = REC_LAST_LSB + 2 * CELL_W;
+  localparam REC_PREV_LSB = REC_NEXT_LSB + CELL_W;
+  localparam REC_SEQ_LSB = REC_PREV_LSB + CELL_W;
+  localparam RECORD_BANKS = 16;
+  localparam RECORD_ROWS = NUM_CELLS / RECORD_BANKS;
+  localparam WRITE_DEPTH = 8;
+
+  logic [REC_W-1:0] record_ram[NUM_CELLS];
+  logic [$clog2(RECORD_ROWS)-1:0] record_queue_row[RECORD_BANKS][WRITE_DEPTH];
+  logic [REC_W-1:0] record_queue_data[RECORD_BANKS][WRITE_DEPTH];
+  logic [2:0] record_queue_head[RECORD_BANKS];
+  logic [3:0] record_queue_count[RECORD_BANKS];
+
+  for (genvar bank = 0; bank < RECORD_BANKS; bank++) begin : g_record_bank
+    for (genvar row = 0; row < RECORD_ROWS; row++) begin : g_row
+      assign record_ram[row*RECORD_BANKS+bank] =
+          dut.u_queues.u_records.g_bank[bank].u_ram.g_flops.mem[row];
+    end
+    for (genvar entry = 0; entry < WRITE_DEPTH; entry++) begin : g_entry
+      assign record_queue_row[bank][entry] =
+          dut.u_queues.u_records.g_bank[bank].queue_row_reg[entry];
+      assign record_queue_data[bank][entry] =
+          dut.u_queues.u_records.g_bank[bank].queue_record_reg[entry];
+    end
+    assign record_queue_head[bank]  = dut.u_queues.u_records.g_bank[bank].queue_head_reg;
+    assign record_queue_count[bank] = dut.u_queues.u_records.g_bank[bank].queue_count_reg;
+  end
+
+  function automatic int record_bank_of(int address);
+    return address % RECORD_BANKS;
+  endfunction
+
+  // a record as a read returns it: the newest queued write to its row, else the ram
+  function automatic logic [REC_W-1:0] record_of(int address);
+    int bank = record_bank_of(address);
+    int row = address / RECORD_BANKS;
+    logic [REC_W-1:0] record = record_ram[address];
+    for (int age = 0; age < record_queue_count[bank]; age++) begin
+      int entry = (record_queue_head[bank] + age) % WRITE_DEPTH;
+      if (record_queue_row[bank][entry] == row) record = record_queue_data[bank][entry];
+    end
+    return record;
+  endfunction
+
   // results
   longint cycle = 0;
   int passed = 0;
@@ -272,7 +337,11 @@ module tb_link_mem;
   int run_first[MAX_PACKETS][$];
   int run_count[MAX_PACKETS][$];
   bit run_freed[MAX_PACKETS][$];
+  int packet_ticket[MAX_PACKETS];
   int next_id = 0;
+
+  // commit tickets, taken at the last beat in pipe order
+  int tickets_issued = 0;
 
   // free pool; freed cells come back after a short delay
   bit free_cell[NUM_CELLS];
@@ -330,6 +399,10 @@ module tb_link_mem;
   int stall_rate = 0;
   int free_rate = 80;
   int read_rate = 80;
+  bit short_packets = 0;
+  int start_class = -1;
+  int burst_rate = 0;
+  int burst_queue = 0;
   int queue_set[$] = '{0, 1, 2, 9, 17, 26, 35, 44, 53, 63};
   int committed = 0;
   int splices_parallel = 0;
@@ -348,6 +421,21 @@ module tb_link_mem;
   int events_widest = 0;
   int unlinks_parallel = 0;
   int unlinks_widest = 0;
+
+  // cycles that splice a chain of k packets of one queue, by what the queue held
+  // and what else met the chain in that cycle
+  bit random_phase = 0;
+  int chain_random[5];
+  int chain_empty[5];
+  int chain_one[5];
+  int chain_longer[5];
+  int chain_unlink[5];
+  int chain_tail_evicted[5];
+  int chain_start[5];
+  // chains cut by an older slot of another queue on one bank, by members spliced
+  int chain_cut[5];
+  // cycles in which old tails of two queues meet on one record bank
+  int tail_meetings = 0;
 
   // cells
   function automatic void return_cell(int slot);
@@ -445,8 +533,17 @@ module tb_link_mem;
     return id;
   endfunction
 
+  // a burst keeps the queue of the packet before
+  function automatic int random_queue();
+    if (!(burst_rate > 0 && $urandom_range(99) < burst_rate)) begin
+      burst_queue = queue_set[$urandom_range(queue_set.size()-1)];
+    end
+    return burst_queue;
+  endfunction
+
   function automatic int random_cells();
     int pick = $urandom_range(99);
+    if (short_packets) return $urandom_range(1, 2);
     if (pick < 60) return $urandom_range(1, 4);
     if (pick < 90) return $urandom_range(5, 16);
     return $urandom_range(17, 40);
@@ -672,7 +769,7 @@ module tb_link_mem;
     tr_append_last  = '0;
     for (int pipe = 0; pipe < 4; pipe++) begin
       if (pipe_todo[pipe].size() == 0 && $urandom_range(99) < new_rate && free_count > 8) begin
-        void'(new_packet(pipe, queue_set[$urandom_range(queue_set.size()-1)], random_cells()));
+        void'(new_packet(pipe, random_queue(), random_cells()));
       end
       if (pipe_todo[pipe].size() != 0 && lm_append_ready[pipe] && $urandom_range(
               99
@@ -695,7 +792,7 @@ module tb_link_mem;
     occ_start_valid = '0;
     for (int port = 0; port < 8; port++) begin
       if ($urandom_range(99) < start_rate) begin
-        int queue = port * 8 + $urandom_range(7);
+        int queue = port * 8 + ((start_class >= 0) ? start_class : $urandom_range(7));
         if (can_start(queue)) start_head(queue);
       end
     end
@@ -745,6 +842,108 @@ module tb_link_mem;
     fc_po_free_ready = ($urandom_range(99) < free_rate);
   endtask
 
+  // Splices in commit order on every queue. The packets of one cycle come
+  // from the four oldest commits, and those of one queue form a chain that
+  // is taken in ticket order, whatever slots hold it.
+  function automatic void splice_monitor();
+    int position[$];
+    int spliced_on[int];
+    if ($countones(dut.splice) > 1) splices_parallel++;
+    for (int slot = 0; slot < SPLICES; slot++) begin
+      if (dut.splice[slot]) begin
+        int queue = dut.splice_queue[slot*6+:6];
+        int first = dut.splice_first_cell[slot*CELL_W+:CELL_W];
+        int found = -1;
+        int at = 0;
+        for (int index = 0; index < commit_order.size() && index < SPLICES; index++) begin
+          int id = commit_order[index];
+          if (found < 0 && packet_queue[id] == queue && packet_cells[id][0] == first) found = index;
+        end
+        check(found >= 0, $sformatf(
+              "splice of cell %0d on queue %0d is not among the four oldest commits", first, queue));
+        if (found < 0) continue;
+        for (int i = 0; i < position.size(); i++) begin
+          check(position[i] != found, $sformatf(
+                "two slots spliced packet %0d", commit_order[found]));
+          if (position[i] == found) found = -1;
+        end
+        if (found < 0) continue;
+        check(dut.splice_ticket[slot*TICKET_W+:TICKET_W] == packet_ticket[commit_order[found]],
+              $sformatf("slot %0d splices packet %0d with ticket %0d, expected %0d", slot,
+                        commit_order[found], dut.splice_ticket[slot*TICKET_W+:TICKET_W],
+                        packet_ticket[commit_order[found]]));
+        while (at < position.size() && position[at] < found) at++;
+        position.insert(at, found);
+      end
+    end
+
+    for (int i = 0; i < position.size(); i++) begin
+      int id = commit_order[position[i]];
+      int queue = packet_queue[id];
+      check(packet_seq[id] == spliced_count[queue] % 65536, $sformatf(
+            "packet %0d spliced out of order in queue %0d", id, queue));
+      spliced_count[queue]++;
+      spliced_on[queue] = spliced_on.exists(queue) ? spliced_on[queue] + 1 : 1;
+      if (packet_state[id] == ST_SENT) packet_state[id] = ST_SPLICED;
+      committed++;
+    end
+    for (int i = position.size() - 1; i >= 0; i--) commit_order.delete(position[i]);
+
+    foreach (spliced_on[queue]) chain_tally(queue, spliced_on[queue]);
+    tally_tail_meetings();
+  endfunction
+
+  // slot ages by ticket, at most 40 live
+  function automatic bit slot_older(int slot, int other);
+    logic [TICKET_W-1:0] age = dut.splice_ticket[other*TICKET_W+:TICKET_W] -
+        dut.splice_ticket[slot*TICKET_W+:TICKET_W];
+    return other != slot && dut.commit_busy[other] && age[TICKET_W-1];
+  endfunction
+
+  // the old tail write of a slot meets that of an older slot of another queue on its bank
+  function automatic bit meets_other_queue(int slot);
+    for (int other = 0; other < SPLICES; other++) begin
+      if (slot_older(slot, other) && dut.u_queues.old_tail_push[other] &&
+          dut.u_queues.old_tail_push[slot] &&
+          dut.splice_queue[other*6+:6] != dut.splice_queue[slot*6+:6] &&
+          dut.u_queues.old_tail_bank[other*4+:4] == dut.u_queues.old_tail_bank[slot*4+:4]) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic void tally_tail_meetings();
+    bit met = 0;
+    for (int slot = 0; slot < SPLICES; slot++) if (meets_other_queue(slot)) met = 1;
+    if (met) tail_meetings++;
+  endfunction
+
+  // one queue's splices of the cycle: their lead, and the members held back
+  function automatic void chain_tally(int queue, int spliced);
+    int lead = -1;
+    bit cut = 0;
+    for (int slot = 0; slot < SPLICES; slot++) begin
+      if (dut.splice_queue[slot*6+:6] != queue || !dut.commit_busy[slot]) continue;
+      if (dut.splice[slot] && dut.u_queues.splice_lead[slot]) lead = slot;
+      if (!dut.splice[slot] && !dut.u_queues.splice_lead[slot] && dut.u_queues.bank_wait[slot] &&
+          meets_other_queue(slot)) begin
+        cut = 1;
+      end
+    end
+    check(lead >= 0, $sformatf("queue %0d spliced %0d packets without a lead", queue, spliced));
+    if (lead < 0) return;
+    if (cut) chain_cut[spliced]++;
+    if (spliced < 2) return;
+    if (random_phase) chain_random[spliced]++;
+    if (!slot_present[lead]) chain_empty[spliced]++;
+    else if (slot_single[lead]) chain_one[spliced]++;
+    else chain_longer[spliced]++;
+    if (slot_unlinked[lead]) chain_unlink[spliced]++;
+    if (slot_tail_evicted[lead]) chain_tail_evicted[spliced]++;
+    if (slot_started[lead]) chain_start[spliced]++;
+  endfunction
+
   // sample the cycle that ends at this edge
   task automatic sample ();
     // appends and commits, in pipe order
@@ -758,6 +957,8 @@ module tb_link_mem;
           pipe_pos[pipe]   = 0;
           packet_state[id] = ST_SENT;
           packet_seq[id]   = sent_count[queue];
+          packet_ticket[id] = tickets_issued % (1 << TICKET_W);
+          tickets_issued++;
           sent_count[queue]++;
           queue_order[queue].push_back(id);
           commit_order.push_back(id);
@@ -777,31 +978,7 @@ module tb_link_mem;
     if ($countones(dut.link_grant) > 1) link_parallel++;
     if ($countones(dut.link_grant) > link_widest) link_widest = $countones(dut.link_grant);
 
-    // Splices in commit order on every queue. The packets of one group come
-    // from the four oldest commits, on distinct queues, in any order.
-    if ($countones(dut.splice) > 1) splices_parallel++;
-    for (int slot = 0; slot < SPLICES; slot++) begin
-      if (dut.splice[slot]) begin
-        int queue = dut.splice_queue[slot*6+:6];
-        int first = dut.splice_first_cell[slot*CELL_W+:CELL_W];
-        int found = -1;
-        for (int index = 0; index < commit_order.size() && index < SPLICES; index++) begin
-          int id = commit_order[index];
-          if (found < 0 && packet_queue[id] == queue && packet_cells[id][0] == first) found = index;
-        end
-        check(found >= 0, $sformatf(
-              "splice of cell %0d on queue %0d is not among the four oldest commits", first, queue));
-        if (found >= 0) begin
-          int id = commit_order[found];
-          commit_order.delete(found);
-          check(packet_seq[id] == spliced_count[queue] % 65536, $sformatf(
-                "packet %0d spliced out of order in queue %0d", id, queue));
-          spliced_count[queue]++;
-          if (packet_state[id] == ST_SENT) packet_state[id] = ST_SPLICED;
-          committed++;
-        end
-      end
-    end
+    splice_monitor();
 
     // run reads
     for (int port = 0; port < 8; port++) begin
@@ -994,6 +1171,52 @@ module tb_link_mem;
     record_seq_pipe[1] = record_seq_pipe[0];
   endtask
 
+  // The list of a queue as the link memory holds it, from the head registers
+  // through the records to the tail registers, against the model's spliced
+  // packets in commit order: cells, links both ways, lengths and commit numbers.
+  function automatic void check_links(int queue, string label);
+    int listed[$];
+    int address;
+    logic [REC_W-1:0] record;
+    bit starting = dut.u_queues.pending_reg[queue] ||
+        (occ_start_valid[queue/8] && occ_start_queue[queue/8*6+:6] == queue);
+    for (int i = 0; i < queue_order[queue].size(); i++) begin
+      int id = queue_order[queue][i];
+      if (packet_state[id] == ST_SPLICED) listed.push_back(id);
+    end
+    check(!starting, $sformatf("%squeue %0d list read with a start in flight", label, queue));
+    if (listed.size() == 0 || !dut.u_queues.present_reg[queue] || starting) return;
+    address = dut.u_queues.head_cell_reg[queue];
+    for (int i = 0; i < listed.size(); i++) begin
+      int id = listed[i];
+      bit last = (i == listed.size() - 1);
+      if (i == 0) record = dut.u_queues.head_record_reg[queue*REC_W+:REC_W];
+      else if (last) record = dut.u_queues.tail_record_reg[queue*REC_W+:REC_W];
+      else record = record_of(address);
+      check(address == packet_cells[id][0], $sformatf(
+            "%squeue %0d packet %0d of %0d at cell %0d, expected packet %0d at cell %0d",
+            label, queue, i + 1, listed.size(), address, id, packet_cells[id][0]));
+      if (address != packet_cells[id][0]) return;
+      check(record[REC_LEN_W-1:0] == packet_length[id] &&
+              record[REC_SEQ_LSB+:16] == packet_seq[id] % 65536, $sformatf(
+            "%squeue %0d record of packet %0d: length %0d commit %0d, expected %0d %0d",
+            label, queue, id, record[REC_LEN_W-1:0], record[REC_SEQ_LSB+:16], packet_length[id],
+            packet_seq[id] % 65536));
+      if (i != 0) begin
+        check(record[REC_PREV_LSB+:CELL_W] == packet_cells[listed[i-1]][0], $sformatf(
+              "%squeue %0d record of packet %0d: prev %0d, expected %0d", label, queue, id,
+              record[REC_PREV_LSB+:CELL_W], packet_cells[listed[i-1]][0]));
+      end
+      if (last) begin
+        check(dut.u_queues.tail_cell_reg[queue] == address, $sformatf(
+              "%squeue %0d tail %0d, the list ends at %0d", label, queue,
+              dut.u_queues.tail_cell_reg[queue], address));
+      end else begin
+        address = record[REC_NEXT_LSB+:CELL_W];
+      end
+    end
+  endfunction
+
   // queue registers against the model, where no start is in flight
   task automatic compare_queues();
     for (int queue = 0; queue < QUEUES; queue++) begin
@@ -1027,6 +1250,8 @@ module tb_link_mem;
               packet_cells[newest][0]
               ));
       end
+      // a walk may leave the records of its span stale until its unlink
+      if (walk_state_of(queue) < 0) check_links(queue, "");
     end
   endtask
 
@@ -1067,6 +1292,51 @@ module tb_link_mem;
     int id = new_packet(0, queue, cells);
     check(id >= 0, "no cells for a directed packet");
     ids.push_back(id);
+  endtask
+
+  // Chains: one-cell packets of one queue on the first pipes, whose last
+  // beats go in one cycle and take consecutive tickets. Their cells lie on
+  // distinct record banks and away from the banks of the given cells, so no
+  // write of the chain meets another one unless a case places it there.
+  int chain_cells[$];
+
+  function automatic void pick_chain_cells(int members, int avoid[$]);
+    bit used[RECORD_BANKS];
+    int start = $urandom_range(NUM_CELLS - 1);
+    chain_cells.delete();
+    foreach (avoid[i]) used[record_bank_of(avoid[i])] = 1'b1;
+    for (int i = 0; i < NUM_CELLS && chain_cells.size() < members; i++) begin
+      int address = (start + i) % NUM_CELLS;
+      if (free_cell[address] && !used[record_bank_of(address)]) begin
+        chain_cells.push_back(address);
+        used[record_bank_of(address)] = 1'b1;
+      end
+    end
+    check(chain_cells.size() == members, $sformatf("no free cells for a chain of %0d", members));
+  endfunction
+
+  // the first cells of every packet a queue holds or waits to splice
+  function automatic void queue_cells(int queue, ref int cells[$]);
+    for (int i = 0; i < queue_order[queue].size(); i++) begin
+      cells.push_back(packet_cells[queue_order[queue][i]][0]);
+    end
+  endfunction
+
+  task automatic send_chain(int queue, int members);
+    int avoid[$];
+    queue_cells(queue, avoid);
+    pick_chain_cells(members, avoid);
+    for (int i = 0; i < chain_cells.size(); i++) begin
+      int id = new_packet_at(i, queue, chain_cells[i]);
+      check(id >= 0, "chain cell taken");
+      if (id >= 0) ids.push_back(id);
+    end
+  endtask
+
+  // every cell back in the pool, so that directed cells can be chosen
+  task automatic cells_home();
+    for (int i = 0; i < 100 && free_count != NUM_CELLS; i++) step(1);
+    check(free_count == NUM_CELLS, "cells still out before a chain case");
   endtask
 
   task automatic claim_now(int queue, int named, int beyond, int back);
@@ -1499,27 +1769,39 @@ module tb_link_mem;
       drain();
     end
 
-    // Four slots with old tails on record bank 5, and queues 0 and 1 refilled
-    // from two pipes with one-cell packets on that bank, so the refills of
-    // slots 0 and 1 keep meeting slots 2 and 3 on it.
+    // Four slots with old tails on record bank 5 (cells 16n + 5), and queues
+    // 0 and 1 refilled from two pipes with one-cell packets on that bank, so
+    // the refills of slots 0 and 1 keep meeting slots 2 and 3 on it.
     begin
       automatic int deferred = 0;
-      automatic int tails[4] = '{20, 21, 22, 23};
+      automatic int meetings = tail_meetings;
+      automatic int tails[4] = '{5, 21, 37, 53};
       automatic int queues[4] = '{0, 1, 2, 9};
-      automatic int refills[12] = '{84, 85, 86, 87, 148, 149, 150, 151, 212, 213, 214, 215};
+      automatic int refills[12] = '{69, 85, 101, 117, 133, 149, 165, 181, 197, 213, 229, 245};
+      automatic int placed[4][$];
       for (int i = 0; i < 100 && free_count != NUM_CELLS; i++) step(1);
       check(free_count == NUM_CELLS, "cells still out before the bank 5 case");
       // a queue of one packet keeps its tail record in the head registers
       for (int i = 0; i < 4; i++) begin
-        check(new_packet_at(i, queues[i], 8 + i) >= 0, "head cell taken");
-        check(new_packet_at(i, queues[i], tails[i]) >= 0, "tail cell taken");
+        p0 = new_packet_at(i, queues[i], 8 + i);
+        check(p0 >= 0, "head cell taken");
+        placed[i].push_back(p0);
+        p0 = new_packet_at(i, queues[i], tails[i]);
+        check(p0 >= 0, "tail cell taken");
+        placed[i].push_back(p0);
       end
       settle(2000);
       beat_rate = 100;
-      check(new_packet_at(2, queues[2], 0) >= 0, "cell 0 taken");
-      check(new_packet_at(3, queues[3], 4) >= 0, "cell 4 taken");
+      p0 = new_packet_at(2, queues[2], 0);
+      check(p0 >= 0, "cell 0 taken");
+      placed[2].push_back(p0);
+      p0 = new_packet_at(3, queues[3], 4);
+      check(p0 >= 0, "cell 4 taken");
+      placed[3].push_back(p0);
       for (int i = 0; i < 12; i++) begin
-        check(new_packet_at(i % 2, queues[i%2], refills[i]) >= 0, "refill cell taken");
+        p0 = new_packet_at(i % 2, queues[i%2], refills[i]);
+        check(p0 >= 0, "refill cell taken");
+        placed[i%2].push_back(p0);
       end
       for (int i = 0; i < 200 && (commit_order.size() != 0 ||
                                   pipe_todo[0].size() + pipe_todo[1].size() != 0); i++) begin
@@ -1527,11 +1809,201 @@ module tb_link_mem;
         deferred += $countones(dut.u_queues.splice_defer);
       end
       settle(2000);
-      $display("bank 5 refills: %0d slot cycles held back for the bank", deferred);
-      check(deferred >= 3, "the old tails never met on bank 5, the case is void");
+      meetings = tail_meetings - meetings;
+      $display("bank 5 refills: %0d cycles with old tails of two queues on one bank, %0d %s",
+               meetings, deferred, "slot cycles held back");
+      check(meetings >= 3, "the old tails never met on bank 5, the case is void");
+      for (int i = 0; i < 4; i++) begin
+        check(queue_is(queues[i], placed[i]), $sformatf("bank 5 refills: queue %0d out of order",
+                                                        queues[i]));
+        check_links(queues[i], "bank 5 refills: ");
+      end
       beat_rate = 80;
       drain();
     end
+
+    // chains of two to four packets of one queue in one cycle, on a queue
+    // that is empty, holds one packet or holds three
+    beat_rate = 100;
+    begin
+      int shape_reached[4][5];
+      for (int members = 2; members <= 4; members++) begin
+        for (int held = 0; held <= 3; held++) begin
+          int reached;
+          if (held == 2) continue;
+          ids.delete();
+          for (int i = 0; i < held; i++) send(12, 1 + i % 3);
+          settle(2000);
+          step(1);
+          reached = (held == 0) ? chain_empty[members] :
+              (held == 1) ? chain_one[members] : chain_longer[members];
+          send_chain(12, members);
+          settle(2000);
+          reached = ((held == 0) ? chain_empty[members] :
+                     (held == 1) ? chain_one[members] : chain_longer[members]) - reached;
+          shape_reached[held][members] = reached;
+          check(reached == 1, $sformatf(
+                "chain of %0d on a queue of %0d: %0d cycles with the chain, the case is void",
+                members, held, reached));
+          check(queue_is(12, ids), $sformatf(
+                "chain of %0d on a queue of %0d: list", members, held));
+          check_links(12, $sformatf("chain of %0d on a queue of %0d: ", members, held));
+          drain();
+        end
+      end
+      for (int held = 0; held <= 3; held++) begin
+        if (held == 2) continue;
+        $display("chains of two, three and four on a queue of %0d: %0d %0d %0d", held,
+                 shape_reached[held][2], shape_reached[held][3], shape_reached[held][4]);
+      end
+    end
+
+    // a chain lands in the cycle a walk unlinks on its queue, with the tail
+    // or the packet below it evicted, at several offsets
+    for (int members = 2; members <= 4; members++) begin
+      int reached;
+      reached = chain_unlink[members];
+      for (int back = 0; back < 2; back++) begin
+        for (int offset = 0; offset < 10; offset++) begin
+          ids.delete();
+          for (int i = 0; i < 3; i++) send(13, 1 + i % 2);
+          settle(2000);
+          step(1);
+          claim_now(13, 1, 0, back);
+          step(offset);
+          send_chain(13, members);
+          settle(2000);
+          expected = ids;
+          expected.delete(2 - back);
+          check(queue_is(13, expected), $sformatf(
+                "chain of %0d beside an unlink, back %0d, offset %0d", members, back, offset));
+          check_links(13, $sformatf("chain of %0d beside an unlink, back %0d, offset %0d: ",
+                                    members, back, offset));
+          drain();
+        end
+      end
+      reached = chain_unlink[members] - reached;
+      $display("chains of %0d in the cycle of an unlink on their queue: %0d", members, reached);
+      check(reached > 0, $sformatf("no chain of %0d met an unlink on its queue, the case is void",
+                                   members));
+    end
+
+    // a chain lands on a queue whose tail is under eviction, so the lead
+    // leaves the old tail's record alone and the walk takes the lead as successor
+    begin
+      int evicted_reached[5];
+      for (int members = 2; members <= 4; members++) begin
+        int reached;
+        ids.delete();
+        send(6, 2);
+        send(6, 40);
+        settle(2000);
+        step(1);
+        reached = chain_tail_evicted[members];
+        claim_now(6, 1, 0, 0);
+        stall_rate = 100;
+        step(1);
+        for (int i = 0; i < 400 && walk_state_of(6) < 4; i++) step(1);
+        send_chain(6, members);
+        for (int i = 0; i < 400 && commit_order.size() + pipe_todo[0].size() != 0; i++) step(1);
+        check(commit_order.size() == 0, "chain held behind the eviction walk");
+        check(walk_state_of(6) >= 0,
+              "walk finished before the chain, the meeting was not exercised");
+        stall_rate = 0;
+        settle(2000);
+        reached = chain_tail_evicted[members] - reached;
+        evicted_reached[members] = reached;
+        check(reached == 1, $sformatf(
+              "chain of %0d behind an evicted tail: %0d cycles as one chain, the case is void",
+              members, reached));
+        expected = ids;
+        expected.delete(1);
+        check(queue_is(6, expected), $sformatf(
+              "chain of %0d behind an evicted tail: list", members));
+        check_links(6, $sformatf("chain of %0d behind an evicted tail: ", members));
+        drain();
+      end
+      $display("chains of two, three and four behind an evicted tail: %0d %0d %0d",
+               evicted_reached[2], evicted_reached[3], evicted_reached[4]);
+    end
+
+    // a chain lands in the cycle its queue's head advances, on queues of one
+    // to three packets, at several offsets
+    for (int members = 2; members <= 4; members++) begin
+      int reached;
+      reached = chain_start[members];
+      for (int held = 1; held <= 3; held++) begin
+        for (int offset = 0; offset < 10; offset++) begin
+          ids.delete();
+          for (int i = 0; i < held; i++) send(14, 1 + i % 2);
+          settle(2000);
+          step(1);
+          send_chain(14, members);
+          step(offset);
+          occ_start_valid = '0;
+          check(can_start(14), "head not offered before the chain's start");
+          start_head(14);
+          settle(2000);
+          step(1);
+          for (int i = 0; i < 40 && dut.u_queues.pending_reg[14]; i++) step(1);
+          expected = ids;
+          expected.delete(0);
+          check(queue_is(14, expected), $sformatf(
+                "chain of %0d beside a start on a queue of %0d, offset %0d",
+                members, held, offset));
+          check_links(14, $sformatf("chain of %0d beside a start on a queue of %0d, offset %0d: ",
+                                    members, held, offset));
+          drain();
+        end
+      end
+      reached = chain_start[members] - reached;
+      $display("chains of %0d in the cycle of a head advance on their queue: %0d", members,
+               reached);
+      check(reached > 0, $sformatf(
+            "no chain of %0d met a head advance on its queue, the case is void", members));
+    end
+
+    // A chain of three on queue 16 behind an older packet of queue 15. The
+    // middle member writes the lead's record (cell 18) on bank 2, where
+    // queue 15's old tail (cell 2) is written, so the lead goes alone and the
+    // rest waits a cycle. On a queue of two the lead itself writes bank 4.
+    begin
+      int cut_reached;
+      cut_reached = 0;
+      for (int held = 1; held <= 2; held++) begin
+        int reached;
+        int other[$];
+        cells_home();
+        ids.delete();
+        other.delete();
+        other.push_back(new_packet_at(0, 15, 1));
+        other.push_back(new_packet_at(0, 15, 2));
+        for (int i = 0; i < held; i++) ids.push_back(new_packet_at(0, 16, 3 + i));
+        settle(2000);
+        step(1);
+        reached = chain_cut[1];
+        other.push_back(new_packet_at(0, 15, 7));
+        ids.push_back(new_packet_at(1, 16, 18));
+        ids.push_back(new_packet_at(2, 16, 5));
+        ids.push_back(new_packet_at(3, 16, 6));
+        foreach (other[i]) check(other[i] >= 0, "cell of the cut chain case taken");
+        foreach (ids[i]) check(ids[i] >= 0, "cell of the cut chain case taken");
+        settle(2000);
+        reached = chain_cut[1] - reached;
+        cut_reached += reached;
+        check(reached == 1, $sformatf(
+              "chain of three on a queue of %0d: %0d cycles cut after its lead, the case is void",
+              held, reached));
+        check(queue_is(15, other) && queue_is(16, ids), $sformatf(
+              "cut chain on a queue of %0d: lists", held));
+        check_links(15, "cut chain, other queue: ");
+        check_links(16, $sformatf("cut chain on a queue of %0d: ", held));
+        drain();
+      end
+      $display("chains of three cut after their lead by an older slot of another queue: %0d",
+               cut_reached);
+    end
+    beat_rate = 80;
 
     // two addresses a cycle per pipe: two-address beats back to back into every
     // builder, on cells in chunk order as after the sweep and on scattered cells
@@ -1701,7 +2173,7 @@ module tb_link_mem;
       step(1);
       crowded = 0;
       for (int port = 0; port < 8; port++) begin
-        automatic int bank = (packet_cells[middle[port]][0] >> 2) % BANKS;
+        automatic int bank = record_bank_of(packet_cells[middle[port]][0]);
         bank_heads[bank] = bank_heads.exists(bank) ? bank_heads[bank] + 1 : 1;
         if (bank_heads[bank] > crowded) crowded = bank_heads[bank];
       end
@@ -1810,13 +2282,36 @@ module tb_link_mem;
     claim_rate = 10;
     stall_rate = 20;
     free_rate  = 70;
+    random_phase = 1;
     step(30000);
+    random_phase = 0;
     drain();
     new_rate   = 80;
     start_rate = 3;
     claim_rate = 25;
     stall_rate = 5;
+    random_phase = 1;
     step(30000);
+    random_phase = 0;
+    drain();
+
+    // Bursts of one-cell and two-cell packets to one of four queues, one on
+    // each of four ports, so that the commits of one cycle often fall on one
+    // queue and splice as a chain. Starts go to those queues alone.
+    queue_set  = '{3, 11, 19, 27};
+    short_packets = 1;
+    burst_rate = 90;
+    start_class = 3;
+    new_rate   = 100;
+    start_rate = 100;
+    claim_rate = 20;
+    stall_rate = 10;
+    random_phase = 1;
+    step(20000);
+    random_phase = 0;
+    short_packets = 0;
+    burst_rate = 0;
+    start_class = -1;
     drain();
 
     check(free_count + returning.size() == NUM_CELLS, $sformatf(
@@ -1842,6 +2337,9 @@ module tb_link_mem;
     check(link_parallel > 1000 && link_widest >= 4, "link ram accesses never ran side by side");
     check(walk_waits > 0, "no walk waited for a head advance");
     check(walks_parallel > 1000 && walks_widest == 4, "walks never ran on all four lanes at once");
+    $display("chains in random traffic: %0d of two, %0d of three, %0d of four packets",
+             chain_random[2], chain_random[3], chain_random[4]);
+    check(chain_random[4] > 0, "random traffic never spliced four packets of one queue in a cycle");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $fatal(1, "tb_link_mem failed");
     $finish;
