@@ -1218,6 +1218,8 @@ module tb_link_mem;
   endfunction
 
   // queue registers against the model, where no start is in flight
+  localparam int LINK_SWEEP = 8;
+
   task automatic compare_queues();
     for (int queue = 0; queue < QUEUES; queue++) begin
       int oldest = -1;
@@ -1250,8 +1252,10 @@ module tb_link_mem;
               packet_cells[newest][0]
               ));
       end
-      // a walk may leave the records of its span stale until its unlink
-      if (walk_state_of(queue) < 0) check_links(queue, "");
+      // A walk may leave the records of its span stale until its unlink. Each
+      // queue's links are walked every LINK_SWEEP cycles in turn, because a
+      // walk of all 64 lists a cycle slows the run about fiftyfold.
+      if (walk_state_of(queue) < 0 && (cycle + queue) % LINK_SWEEP == 0) check_links(queue, "");
     end
   endtask
 
