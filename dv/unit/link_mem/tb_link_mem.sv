@@ -434,6 +434,11 @@ module tb_link_mem;
   int chain_start[5];
   // chains cut by an older slot of another queue on one bank, by members spliced
   int chain_cut[5];
+  // chains met by a head advance that empties their queue, by a walk that
+  // evicts every packet of it, and by a head advance to the tail
+  int chain_start_emptied[5];
+  int chain_walk_emptied[5];
+  int chain_start_to_tail[5];
   // cycles in which old tails of two queues meet on one record bank
   int tail_meetings = 0;
 
@@ -942,6 +947,32 @@ module tb_link_mem;
     if (slot_unlinked[lead]) chain_unlink[spliced]++;
     if (slot_tail_evicted[lead]) chain_tail_evicted[spliced]++;
     if (slot_started[lead]) chain_start[spliced]++;
+
+    // Head advance and unlink of the cycle, from the queue's own signals. An
+    // advance that keeps the queue present with nothing read ahead takes the tail.
+    if (dut.u_queues.detach_apply[queue]) begin
+      bit fetched = dut.u_queues.ahead_valid_reg[queue] || dut.u_queues.detach_wait_reg[queue];
+      if (!dut.u_queues.detach_present[queue]) chain_start_emptied[spliced]++;
+      else if (!fetched) chain_start_to_tail[spliced]++;
+    end
+    if (unlink_empties(queue)) chain_walk_emptied[spliced]++;
+  endfunction
+
+  function automatic int emptied_count(int shape, int members);
+    return (shape == 0) ? chain_start_emptied[members] :
+        (shape == 1) ? chain_walk_emptied[members] : chain_start_to_tail[members];
+  endfunction
+
+  // an unlink on the queue with no packet below or above its span
+  function automatic bit unlink_empties(int queue);
+    bit bare = 0;
+    for (int lane = 0; lane < 4; lane++) begin
+      if (dut.u_queues.unlink[lane] && dut.u_queues.walk_queue[lane*6+:6] == queue &&
+          !dut.u_queues.unlink_pred_valid[lane] && !dut.u_queues.unlink_succ_valid[lane]) begin
+        bare = 1;
+      end
+    end
+    return bare && dut.u_queues.unlink_hit[queue] && !dut.u_queues.unlink_hit_present[queue];
   endfunction
 
   // sample the cycle that ends at this edge
@@ -1965,6 +1996,69 @@ module tb_link_mem;
                reached);
       check(reached > 0, $sformatf(
             "no chain of %0d met a head advance on its queue, the case is void", members));
+    end
+
+    // A chain lands in the cycle in which a head advance empties its queue of
+    // one packet, a walk evicts every packet of its queue, or a head advance
+    // makes the tail of a queue of two the head. A walk takes a cycle more
+    // when a packet's cells form two runs, so the offsets are swept again
+    // while that cycle has not been met.
+    begin
+      int shape_reached[3][5];
+      int first_offset[3][5];
+      string shape_label[3];
+      shape_label = '{"beside a start that empties a queue of one",
+                      "beside a walk that evicts a queue of two",
+                      "beside a start to the tail of a queue of two"};
+      for (int shape = 0; shape < 3; shape++) begin
+        for (int members = 2; members <= 4; members++) begin
+          automatic int queue = 22 + shape;
+          shape_reached[shape][members] = 0;
+          first_offset[shape][members] = -1;
+          for (int round = 0; round < 4 && shape_reached[shape][members] == 0; round++) begin
+            for (int offset = 0; offset < 12; offset++) begin
+              int reached;
+              string label;
+              label = $sformatf("chain of %0d %s, offset %0d", members, shape_label[shape], offset);
+              reached = emptied_count(shape, members);
+              ids.delete();
+              for (int i = 0; i < ((shape == 0) ? 1 : 2); i++) send(queue, 1 + i % 2);
+              settle(2000);
+              step(1);
+              if (shape == 1) begin
+                claim_now(queue, 2, 0, 0);
+                step(offset);
+                send_chain(queue, members);
+              end else begin
+                send_chain(queue, members);
+                step(offset);
+                occ_start_valid = '0;
+                check(can_start(queue), $sformatf("%s: head not offered", label));
+                start_head(queue);
+              end
+              settle(2000);
+              step(1);
+              for (int i = 0; i < 40 && dut.u_queues.pending_reg[queue]; i++) step(1);
+              reached = emptied_count(shape, members) - reached;
+              shape_reached[shape][members] += reached;
+              if (reached != 0 && first_offset[shape][members] < 0) begin
+                first_offset[shape][members] = offset;
+              end
+              expected = ids;
+              repeat ((shape == 1) ? 2 : 1) expected.delete(0);
+              check(queue_is(queue, expected), $sformatf("%s: list", label));
+              check_links(queue, $sformatf("%s: ", label));
+              drain();
+            end
+          end
+          check(shape_reached[shape][members] > 0, $sformatf(
+                "no chain of %0d landed %s, the case is void", members, shape_label[shape]));
+        end
+        $display("chains of two, three and four %s: %0d %0d %0d, first at offsets %0d %0d %0d",
+                 shape_label[shape], shape_reached[shape][2], shape_reached[shape][3],
+                 shape_reached[shape][4], first_offset[shape][2], first_offset[shape][3],
+                 first_offset[shape][4]);
+      end
     end
 
     // A chain of three on queue 16 behind an older packet of queue 15. The
