@@ -8,8 +8,9 @@ the review of the decision-path revision added DR-11 to DR-15, the review of
 the committed-prefix revision added DR-16 to DR-20, the review of the
 rule that makes that revision concrete (doc/decision_loop.rst) added CP-1 to
 CP-8, the review of offers that outstanding beyond-window claims no longer
-limit added OC-1 to OC-8, and the review of the rate and reset revision
-added RT-1 to RT-11. Each row
+limit added OC-1 to OC-8, the review of the rate and reset revision
+added RT-1 to RT-11, and the review of chained splices added CS-1 to CS-3.
+Each row
 gives the failing case, its severity, the fix (or the reason there is
 none) and the test or run that covers it. Tests are top-level runs named as in
 ``dv/tests/list.tsv`` unless a unit testbench is named.
@@ -638,3 +639,58 @@ review are OC-6 onward.
        holds the packets committed but not spliced to 40 with four commit
        slots.
      - Checker ``a_splice_lag``; the wait bound is derived, not checked
+
+Review of chained splices
+-------------------------
+
+The change that lets the commit slots hold several packets of one queue and
+splices them in one cycle as a chain, with packet records banked by the low
+cell bits, was reviewed from the requirements, the specification and the
+design description alone, before its description was final.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 34 8 30 22
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CS-1
+     - The draft decided the head-register cases (lead on an empty queue,
+       old tail held as the head) on the queue's state before the cycle. A
+       start that empties a one-packet queue, an unlink that evicts the
+       whole queue, or a start that makes the old tail the head, each in the
+       cycle of a chain, then leaves the queue without a head or with a head
+       whose ``next`` is empty.
+     - high
+     - Every case is decided on the state that the cycle's head advance and
+       unlink leave, the state the lead is spliced on. The second member of
+       a chain whose lead became the head sets the head's ``next`` in the
+       head registers.
+     - ``unit_link_mem`` (chains beside a start that empties the queue or
+       makes the old tail the head, beside an unlink that empties it, each of
+       two to four packets)
+   * - CS-2
+     - A walker whose newest evicted packet is the tail learns only the
+       lead of a chain. If it took its successor to be in the tail registers,
+       it would unlink from the registers while the lead's record, still
+       pointing at the freed tail, sits in the record RAM.
+     - high
+     - None needed in the design. The walker compares its successor with the
+       tail registers in every cycle, so a lead that is not the newest of
+       its chain is read from the record RAM, from the cycle after the
+       splice, before the unlink. The description now says so.
+     - ``unit_link_mem`` (chains of two to four behind an evicted tail, on
+       queues of one and two packets)
+   * - CS-3
+     - No failing case. Record banks by the low cell bits separate the cells
+       of one chunk, but the old tail of a cycle can share a bank with a
+       member from another chunk, which holds the rest of the chain back a
+       cycle. The margin of about 3.4 splices a cycle against 2.976 was
+       judged too thin to rest on the argument.
+     - low
+     - Settled by measurement at the top level.
+     - ``rate_ingress_one_queue_64``, ``rate_ingress_one_queue_129``,
+       ``rate_ingress_few_queues_64``, ``rate_ingress_few_queues_129``

@@ -263,6 +263,17 @@ queue (43 levels). The paths from the walkers through the splices reach the
 commit slots at -318 ps, and through the commit picks the builders and
 their append FIFOs at -385 ps.
 
+The dequeue read-ahead and the offer rule were merged next, and the commit
+slots were then changed to splice several packets of one queue in a cycle as
+a chain, with packet records banked by the low cell bits.
+``make synth-unit-link_mem`` on the merged RTL before the chains gave
+-587 ps worst slack (total -11,560,473 ps), 582,138 cells, 48,419 registers
+and 614,583 um2. With the chains it gave -622 ps (total -10,089,333 ps),
+595,786 cells, 48,419 registers and 615,717 um2. Both worst paths run from
+the queue number of walk 0 through the unlink into the head record of a
+queue (50 and 48 levels). The chains add the rank order in which one cycle's
+splices reach the tail and head registers.
+
 The tool's layout estimate misses the clock only in ``admit``, by 10,038 ps.
 It puts the other units between 17 ps (``pushout``) and 981 ps
 (``dequeue``) inside the clock, also those whose timed slack above is

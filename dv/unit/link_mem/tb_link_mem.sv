@@ -1924,13 +1924,14 @@ module tb_link_mem;
     end
 
     // a chain lands on a queue whose tail is under eviction, so the lead
-    // leaves the old tail's record alone and the walk takes the lead as successor
-    begin
+    // leaves the old tail's record alone and the walk takes the lead as
+    // successor, on a queue of two and on a queue of one, whose tail is its head
+    for (int held = 2; held >= 1; held--) begin
       int evicted_reached[5];
       for (int members = 2; members <= 4; members++) begin
         int reached;
         ids.delete();
-        send(6, 2);
+        if (held == 2) send(6, 2);
         send(6, 40);
         settle(2000);
         step(1);
@@ -1949,17 +1950,17 @@ module tb_link_mem;
         reached = chain_tail_evicted[members] - reached;
         evicted_reached[members] = reached;
         check(reached == 1, $sformatf(
-              "chain of %0d behind an evicted tail: %0d cycles as one chain, the case is void",
-              members, reached));
+              "chain of %0d behind an evicted tail of %0d: %0d cycles as one chain, the case is void",
+              members, held, reached));
         expected = ids;
-        expected.delete(1);
+        expected.delete(held - 1);
         check(queue_is(6, expected), $sformatf(
-              "chain of %0d behind an evicted tail: list", members));
-        check_links(6, $sformatf("chain of %0d behind an evicted tail: ", members));
+              "chain of %0d behind an evicted tail of %0d: list", members, held));
+        check_links(6, $sformatf("chain of %0d behind an evicted tail of %0d: ", members, held));
         drain();
       end
-      $display("chains of two, three and four behind an evicted tail: %0d %0d %0d",
-               evicted_reached[2], evicted_reached[3], evicted_reached[4]);
+      $display("chains of two, three and four behind an evicted tail, queue of %0d: %0d %0d %0d",
+               held, evicted_reached[2], evicted_reached[3], evicted_reached[4]);
     end
 
     // a chain lands in the cycle its queue's head advances, on queues of one
