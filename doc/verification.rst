@@ -924,9 +924,8 @@ Run                            Result      Note
                                            (46 of 11,496 evicted packets), all in the
                                            tied-pair phase, against 0.5 %. Victim deviations
                                            0, surplus evictions 25.
-``target_inversions_short``    Fails       Priority inversions 1.45 % of 550 push-outs (8
-                                           of 1,510 evicted packets), against 0.5 %. Surplus
-                                           evictions 7.
+``target_inversions_short``    Passes      Priority inversions 0.00 % of 562 push-outs (none
+                                           of 1,517 evicted packets), against 0.5 %.
 ``rate_ingress_jumbo``         Passes      Both builds. 2.0000 addresses a cycle on every
                                            pipe.
 ``rate_ingress_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
@@ -935,20 +934,17 @@ Run                            Result      Note
 ``rate_ingress_129``           Passes      Both builds. 1.6780 decisions a cycle against
                                            1.6780 offered, descriptor ready in 100 % of
                                            cycles.
-``rate_ingress_one_queue_64``  Fails       Both builds, queue 6/5. 1.0000 decisions a cycle
+``rate_ingress_one_queue_64``  Passes      Both builds, queue 6/5. 2.9760 decisions a cycle
                                            against 2.9767 offered, descriptor ready in
-                                           25.0 % of cycles, 12,136 descriptors waiting at
-                                           the end.
-``rate_ingress_one_queue_129`` Fails       Both builds, queue 6/5. 1.0000 decisions a cycle
+                                           100 % of cycles.
+``rate_ingress_one_queue_129`` Passes      Both builds, queue 6/5. 1.6780 decisions a cycle
                                            against 1.6780 offered, descriptor ready in
-                                           25.0 % of cycles.
-``rate_ingress_few_queues_64`` Fails       With two, three and four queues 1.3787, 1.7087
-                                           and 1.9127 decisions a cycle against 2.9767
-                                           offered, descriptor ready in 34.5, 42.7 and
-                                           47.8 % of cycles. ``rate_ingress_few_queues_129``
-                                           fails with two queues, 1.3987 decisions a cycle
-                                           against 1.6780 offered and ready in 37.8 % of
-                                           cycles, and keeps up with three and four.
+                                           100 % of cycles.
+``rate_ingress_few_queues_64`` Passes      With two, three and four queues 2.9760 decisions
+                                           a cycle against 2.9767 offered, descriptor ready
+                                           in 100 % of cycles. ``rate_ingress_few_queues_129``
+                                           gives 1.6780 against 1.6780 and ready in 100 % of
+                                           cycles with each number of queues.
 ``rate_dequeue_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
                                            0.6976 packets a cycle on the slowest port over
                                            2,004 cycles (0.7310 over 1,922 at
