@@ -308,22 +308,22 @@ module sbm_link_queues #(
   // slot waits more than three cycles with room.
   localparam RANK_W = $clog2(SPLICES);
 
-  wire [       SPLICES-1:0] splice_present;
-  wire [       SPLICES-1:0] splice_lead;
-  wire [SPLICES*RANK_W-1:0] splice_rank;
-  wire [       SPLICES-1:0] splice_follows_head;
-  wire [SPLICES*CELL_W-1:0] splice_head;
-  wire [ SPLICES*REC_W-1:0] splice_head_record;
-  wire [SPLICES*CELL_W-1:0] splice_old_tail;
-  wire [ SPLICES*REC_W-1:0] splice_old_record;
-  wire [ SPLICES*REC_W-1:0] splice_record;
-  wire [ SPLICES*SEQ_W-1:0] splice_seq;
-  wire [       SPLICES-1:0] old_tail_push;
-  wire [SPLICES*BANK_W-1:0] old_tail_bank;
-  wire [       SPLICES-1:0] bank_wait;
-  wire [       SPLICES-1:0] splice_defer;
-  wire [       SPLICES-1:0] write_old_tail;
-  wire [ SPLICES*LANES-1:0] slot_unlinked;
+  wire [        SPLICES-1:0] splice_present;
+  wire [        SPLICES-1:0] splice_lead;
+  wire [ SPLICES*RANK_W-1:0] splice_rank;
+  wire [        SPLICES-1:0] splice_follows_head;
+  wire [ SPLICES*CELL_W-1:0] splice_head;
+  wire [  SPLICES*REC_W-1:0] splice_head_record;
+  wire [ SPLICES*CELL_W-1:0] splice_old_tail;
+  wire [  SPLICES*REC_W-1:0] splice_old_record;
+  wire [  SPLICES*REC_W-1:0] splice_record;
+  wire [  SPLICES*SEQ_W-1:0] splice_seq;
+  wire [        SPLICES-1:0] old_tail_push;
+  wire [ SPLICES*BANK_W-1:0] old_tail_bank;
+  wire [        SPLICES-1:0] bank_wait;
+  wire [        SPLICES-1:0] splice_defer;
+  wire [        SPLICES-1:0] write_old_tail;
+  wire [  SPLICES*LANES-1:0] slot_unlinked;
 
   // at most 40 tickets are live, so the sign of the difference orders them
   reg  [SPLICES*SPLICES-1:0] older;
@@ -360,13 +360,13 @@ module sbm_link_queues #(
   genvar slot;
   generate
     for (slot = 0; slot < SPLICES; slot = slot + 1) begin : g_splice
-      wire [ QUEUE_W-1:0] queue = splice_queue[slot*QUEUE_W+:QUEUE_W];
-      wire [  CELL_W-1:0] first_cell = splice_first_cell[slot*CELL_W+:CELL_W];
-      wire [ SPLICES-1:0] ahead = earlier[slot*SPLICES+:SPLICES];
-      wire [ SPLICES-1:0] behind_one = previous[slot*SPLICES+:SPLICES];
-      wire                chained = |ahead;
-      reg  [   LANES-1:0] unlinked;
-      reg  [   LANES-1:0] walked;
+      wire [QUEUE_W-1:0] queue = splice_queue[slot*QUEUE_W+:QUEUE_W];
+      wire [ CELL_W-1:0] first_cell = splice_first_cell[slot*CELL_W+:CELL_W];
+      wire [SPLICES-1:0] same_older = earlier[slot*SPLICES+:SPLICES];
+      wire [SPLICES-1:0] previous_slot = previous[slot*SPLICES+:SPLICES];
+      wire               chained = |same_older;
+      reg  [  LANES-1:0] unlinked;
+      reg  [  LANES-1:0] walked;
 
       always @* begin : lanes
         integer index;
@@ -455,11 +455,11 @@ module sbm_link_queues #(
         previous_cell   = {CELL_W{1'b0}};
         previous_record = {REC_W{1'b0}};
         for (index = 0; index < SPLICES; index = index + 1) begin
-          rank = rank + {{(RANK_W - 1) {1'b0}}, ahead[index]};
+          rank = rank + {{(RANK_W - 1) {1'b0}}, same_older[index]};
           previous_cell = previous_cell |
-              (splice_first_cell[index*CELL_W+:CELL_W] & {CELL_W{behind_one[index]}});
+              (splice_first_cell[index*CELL_W+:CELL_W] & {CELL_W{previous_slot[index]}});
           previous_record = previous_record |
-              (splice_record[index*REC_W+:REC_W] & {REC_W{behind_one[index]}});
+              (splice_record[index*REC_W+:REC_W] & {REC_W{previous_slot[index]}});
         end
       end
 
@@ -476,7 +476,9 @@ module sbm_link_queues #(
       assign splice_head[slot*CELL_W+:CELL_W] = before_present ? before_head : first_cell;
       assign splice_head_record[slot*REC_W+:REC_W] =
           !before_present ? splice_record[slot*REC_W+:REC_W] :
-          single ? set_next(before_tail_record, first_cell) : before_head_record;
+          single ? set_next(
+          before_tail_record, first_cell
+      ) : before_head_record;
       assign splice_old_tail[slot*CELL_W+:CELL_W] = old_tail;
       assign splice_old_record[slot*REC_W+:REC_W] = set_next(old_record, first_cell);
       assign splice_seq[slot*SEQ_W+:SEQ_W] = seq;
@@ -509,7 +511,7 @@ module sbm_link_queues #(
       end
 
       assign bank_wait[slot] = old_tail_push[slot] && meets;
-      assign splice_defer[slot] = bank_wait[slot] || (|(ahead & bank_wait));
+      assign splice_defer[slot] = bank_wait[slot] || (|(same_older & bank_wait));
 
       assign splice[slot] = splice_valid[slot] && record_room && !splice_defer[slot];
       assign write_old_tail[slot] = splice[slot] && old_tail_push[slot];
@@ -557,8 +559,7 @@ module sbm_link_queues #(
         for (i = 0; i < SPLICES; i = i + 1) begin
           if (splice[i] && (splice_rank[i*RANK_W+:RANK_W] == order[RANK_W-1:0])) begin
             present_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= 1'b1;
-            splice_seq_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <=
-                splice_seq[i*SEQ_W+:SEQ_W] + 1'b1;
+            splice_seq_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_seq[i*SEQ_W+:SEQ_W] + 1'b1;
           end
         end
       end
