@@ -356,6 +356,81 @@ module sbm_link_mem_formal #(
   assign splice_seq[0]  = dut.u_queues.splice_seq_reg[QUEUE_A];
   assign splice_seq[1]  = dut.u_queues.splice_seq_reg[QUEUE_B];
 
+  // This cycle's chains, by commit number: per slot the packets of its queue
+  // spliced before it and its neighbours in the chain. The properties check
+  // that the numbers run on from the splice count and follow the tickets.
+  wire  [SPLICES*8-1:0] splice_ticket = dut.splice_ticket;
+  logic [  SPLICES-1:0] splice_side;
+  logic [GHOST_SEQ_W-1:0] splice_rank[SPLICES];
+  logic [  SPLICES-1:0] chain_has_prev;
+  logic [  SPLICES-1:0] chain_has_next;
+  logic [   CELL_W-1:0] chain_prev[SPLICES];
+  logic [   CELL_W-1:0] chain_next[SPLICES];
+
+  always @* begin
+    for (int slot = 0; slot < SPLICES; slot++) begin
+      splice_side[slot] = (splice_queue[slot*6+:6] == QUEUE_B);
+    end
+    for (int slot = 0; slot < SPLICES; slot++) begin
+      logic [GHOST_SEQ_W-1:0] seq;
+      seq = packet_seq[splice_cell[slot*CELL_W+:CELL_W]];
+      splice_rank[slot] = '0;
+      chain_has_prev[slot] = 1'b0;
+      chain_has_next[slot] = 1'b0;
+      chain_prev[slot] = '0;
+      chain_next[slot] = '0;
+      for (int other = 0; other < SPLICES; other++) begin
+        logic [GHOST_SEQ_W-1:0] other_seq;
+        other_seq = packet_seq[splice_cell[other*CELL_W+:CELL_W]];
+        if (other != slot && splice[slot] && splice[other] &&
+            splice_queue[other*6+:6] == splice_queue[slot*6+:6]) begin
+          if (other_seq < seq) splice_rank[slot] = splice_rank[slot] + 1'b1;
+          if (other_seq + 1'b1 == seq) begin
+            chain_has_prev[slot] = 1'b1;
+            chain_prev[slot] = splice_cell[other*CELL_W+:CELL_W];
+          end
+          if (seq + 1'b1 == other_seq) begin
+            chain_has_next[slot] = 1'b1;
+            chain_next[slot] = splice_cell[other*CELL_W+:CELL_W];
+          end
+        end
+      end
+    end
+  end
+
+  // the record queued in this cycle under each slot's packet, the last push
+  // winning as in the write queues
+  logic [  SPLICES-1:0] chain_pushed;
+  logic [    REC_W-1:0] chain_record[SPLICES];
+
+  always @* begin
+    for (int slot = 0; slot < SPLICES; slot++) begin
+      chain_pushed[slot] = 1'b0;
+      chain_record[slot] = '0;
+      for (int entry = 0; entry < PUSHES; entry++) begin
+        if (record_push[entry] &&
+            push_cell[entry*CELL_W+:CELL_W] == splice_cell[slot*CELL_W+:CELL_W]) begin
+          chain_pushed[slot] = 1'b1;
+          chain_record[slot] = push_record[entry*REC_W+:REC_W];
+        end
+      end
+    end
+  end
+
+  // the chains of the cycle before, checked against the registers they left
+  logic [  SPLICES-1:0] chain_valid_reg;
+  logic [  SPLICES-1:0] chain_side_reg;
+  logic [   CELL_W-1:0] chain_cell_reg[SPLICES];
+  logic [  SPLICES-1:0] chain_has_prev_reg;
+  logic [   CELL_W-1:0] chain_prev_reg[SPLICES];
+  logic [  SPLICES-1:0] chain_has_next_reg;
+  logic [   CELL_W-1:0] chain_next_reg[SPLICES];
+  logic [  SPLICES-1:0] chain_pushed_reg;
+  logic [    REC_W-1:0] chain_record_reg[SPLICES];
+  logic [    SEQ_W-1:0] chain_seq_reg[2];
+  logic [    SEQ_W-1:0] chain_count_reg[2];
+  logic [          1:0] chain_listed_reg;
+
   // commit order: with one pipe, cells are handed out in the order packets
   // commit, so the order of first cells is the commit order
   logic [CELLS-1:0] older[CELLS];
@@ -521,6 +596,7 @@ module sbm_link_mem_formal #(
   // ghost updates
   always @(posedge clk) begin
     logic [GHOST_SEQ_W-1:0] commits[2];
+    logic [GHOST_SEQ_W-1:0] spliced[2];
     if (!rst_n) begin
       for (int slot = 0; slot < CELLS; slot++) begin
         packet_state[slot] <= PACKET_NONE;
@@ -541,6 +617,11 @@ module sbm_link_mem_formal #(
       runs_open_reg <= '0;
       read_wait_reg <= 1'b0;
       read_check_reg <= '0;
+      chain_valid_reg <= '0;
+      chain_seq_reg[0] <= '0;
+      chain_seq_reg[1] <= '0;
+      chain_count_reg[0] <= '0;
+      chain_count_reg[1] <= '0;
     end else begin
       next_cell <= beat_next;
 
@@ -577,13 +658,34 @@ module sbm_link_mem_formal #(
       commit_seen_reg[1] <= commit_count[1];
       if (command_valid) claim_seq_last[walk_pick] <= walk_seq;
 
-      // splices of one cycle are on distinct queues
+      // splices: the slots of one queue go in as a chain
+      spliced[0] = splice_count[0];
+      spliced[1] = splice_count[1];
       for (int slot = 0; slot < SPLICES; slot++) begin
         if (splice[slot]) begin
           packet_state[splice_cell[slot*CELL_W+:CELL_W]] <= PACKET_SPLICED;
-          splice_count[splice_queue[slot*6+:6]==QUEUE_B] <=
-              splice_count[splice_queue[slot*6+:6]==QUEUE_B] + 1'b1;
+          spliced[splice_side[slot]] = spliced[splice_side[slot]] + 1'b1;
         end
+      end
+      splice_count[0] <= spliced[0];
+      splice_count[1] <= spliced[1];
+
+      // what the chains leave in the queue registers and the record ram
+      for (int side = 0; side < 2; side++) begin
+        chain_seq_reg[side] <= splice_seq[side];
+        chain_count_reg[side] <= SEQ_W'(spliced[side] - splice_count[side]);
+        chain_listed_reg[side] <= (listed[side] != '0);
+      end
+      for (int slot = 0; slot < SPLICES; slot++) begin
+        chain_valid_reg[slot] <= splice[slot];
+        chain_side_reg[slot] <= splice_side[slot];
+        chain_cell_reg[slot] <= splice_cell[slot*CELL_W+:CELL_W];
+        chain_has_prev_reg[slot] <= chain_has_prev[slot];
+        chain_prev_reg[slot] <= chain_prev[slot];
+        chain_has_next_reg[slot] <= chain_has_next[slot];
+        chain_next_reg[slot] <= chain_next[slot];
+        chain_pushed_reg[slot] <= chain_pushed[slot];
+        chain_record_reg[slot] <= chain_record[slot];
       end
 
       // starts
@@ -676,10 +778,17 @@ module sbm_link_mem_formal #(
           assert (packet_state[splice_cell[slot*CELL_W+:CELL_W]] == PACKET_SENT);
           assert (queue_of(packet_queue[splice_cell[slot*CELL_W+:CELL_W]]) ==
                   splice_queue[slot*6+:6]);
+          // the packets of a queue spliced together are its next ones in
+          // commit order, and the older ticket holds the older packet
           assert (packet_seq[splice_cell[slot*CELL_W+:CELL_W]] ==
-                  splice_count[splice_queue[slot*6+:6]==QUEUE_B]);
-          for (int other = slot + 1; other < SPLICES; other++) begin
-            assert (!splice[other] || splice_queue[other*6+:6] != splice_queue[slot*6+:6]);
+                  splice_count[splice_side[slot]] + splice_rank[slot]);
+          for (int other = 0; other < SPLICES; other++) begin
+            logic [7:0] age;
+            age = splice_ticket[other*8+:8] - splice_ticket[slot*8+:8];
+            if (other != slot && splice[other] && splice_side[other] == splice_side[slot]) begin
+              assert (age[7] == (packet_seq[splice_cell[other*CELL_W+:CELL_W]] <
+                                 packet_seq[splice_cell[slot*CELL_W+:CELL_W]]));
+            end
           end
         end
       end
@@ -805,6 +914,44 @@ module sbm_link_mem_formal #(
       end
 `endif
 
+`ifdef CHECK_CHAIN
+      // the splice count rises by the packets spliced
+      for (int side = 0; side < 2; side++) begin
+        assert (splice_seq[side] == chain_seq_reg[side] + chain_count_reg[side]);
+      end
+
+      // The youngest packet of a chain is the tail. Every other one has its
+      // record queued with the next packet, or is the lead on an empty queue
+      // and has it in the head registers.
+      for (int slot = 0; slot < SPLICES; slot++) begin
+        if (chain_valid_reg[slot]) begin
+          logic [CELL_W-1:0] first;
+          logic [REC_W-1:0] record;
+          logic side;
+          side = chain_side_reg[slot];
+          first = chain_cell_reg[slot];
+          if (!chain_has_next_reg[slot]) begin
+            assert (tail_cell[side] == first);
+            assert (tail_record[side][SEQ_LSB+:SEQ_W] == SEQ_W'(packet_seq[first]));
+            if (chain_has_prev_reg[slot])
+              assert (tail_record[side][PREV_LSB+:CELL_W] == chain_prev_reg[slot]);
+          end else begin
+            if (head_cell[side] == first) begin
+              record = head_record[side];
+              assert (!chain_has_prev_reg[slot] && !chain_listed_reg[side]);
+            end else begin
+              record = chain_record_reg[slot];
+              assert (chain_pushed_reg[slot]);
+            end
+            assert (record[NEXT_LSB+:CELL_W] == chain_next_reg[slot]);
+            assert (record[SEQ_LSB+:SEQ_W] == SEQ_W'(packet_seq[first]));
+            if (chain_has_prev_reg[slot])
+              assert (record[PREV_LSB+:CELL_W] == chain_prev_reg[slot]);
+          end
+        end
+      end
+`endif
+
       // the ghost sequence numbers never wrap within the bound
       assert (commit_count[0] != '1 && commit_count[1] != '1);
     end
@@ -824,6 +971,21 @@ module sbm_link_mem_formal #(
     dut.g_walk[1].u_walk.state_reg == 4'd1 && dut.g_walk[1].u_walk.detach_busy,
     dut.g_walk[0].u_walk.state_reg == 4'd1 && dut.g_walk[0].u_walk.detach_busy
   };
+
+  // two packets of one queue spliced in one cycle, after a listed tail or on an empty queue
+  logic chain_after_tail;
+  logic chain_on_empty;
+
+  always @* begin
+    chain_after_tail = 1'b0;
+    chain_on_empty   = 1'b0;
+    for (int slot = 0; slot < SPLICES; slot++) begin
+      if (splice[slot] && chain_has_next[slot] && !chain_has_prev[slot]) begin
+        if (listed[splice_side[slot]] != '0) chain_after_tail = 1'b1;
+        else chain_on_empty = 1'b1;
+      end
+    end
+  end
 
   wire [LANES-1:0] unlink_spliced = dut.u_queues.unlink_spliced;
   wire [LANES-1:0] succ_is_tail = {
@@ -851,6 +1013,8 @@ module sbm_link_mem_formal #(
       // two walks at once, evicting in one cycle; unlinks that wait for one
       // another come later than the bound and are counted in simulation
       cover (lm_evict_packet_valid[0] && lm_evict_packet_valid[3]);
+      cover (chain_after_tail);
+      cover (chain_on_empty);
     end
   end
 `endif

@@ -40,6 +40,7 @@ module sbm_link_mem_sva #(
 
     input logic [         3:0] splice,
     input logic [        23:0] splice_queue,
+    input logic [        31:0] splice_ticket,
     input logic [4*CELL_W-1:0] splice_first_cell,
 
     input logic [        63:0] present,
@@ -159,6 +160,8 @@ module sbm_link_mem_sva #(
   int                meet_all = 0;
   int                unlinks_together = 0;
   int                splices_together = 0;
+  int                chains_listed = 0;
+  int                chains_empty = 0;
   int                walks_together = 0;
   int                evictions_together = 0;
   int                unlinks_held = 0;
@@ -187,6 +190,82 @@ module sbm_link_mem_sva #(
   end
 
   wire  [QUEUES-1:0] settled = ~pending & ~walking;
+
+  // This cycle's chains, by commit number: per slot the packets of its queue
+  // spliced before it and its neighbours in the chain.
+  logic [CELL_W-1:0] splice_cell            [     4];
+  logic [       1:0] splice_rank            [     4];
+  logic [       3:0] chain_has_prev;
+  logic [       3:0] chain_has_next;
+  logic [CELL_W-1:0] chain_prev             [     4];
+  logic [CELL_W-1:0] chain_next             [     4];
+  logic [       2:0] chain_count            [QUEUES];
+
+  always_comb begin
+    for (int queue = 0; queue < QUEUES; queue++) chain_count[queue] = '0;
+    for (int slot = 0; slot < 4; slot++) begin
+      splice_cell[slot] = splice_first_cell[slot*CELL_W+:CELL_W];
+      if (splice[slot]) chain_count[splice_queue[slot*6+:6]]++;
+    end
+    for (int slot = 0; slot < 4; slot++) begin
+      splice_rank[slot] = '0;
+      chain_has_prev[slot] = 1'b0;
+      chain_has_next[slot] = 1'b0;
+      chain_prev[slot] = '0;
+      chain_next[slot] = '0;
+      for (int other = 0; other < 4; other++) begin
+        if (other != slot && splice[slot] && splice[other] &&
+            splice_queue[other*6+:6] == splice_queue[slot*6+:6]) begin
+          if (packet_seq[splice_cell[other]] < packet_seq[splice_cell[slot]]) splice_rank[slot]++;
+          if (packet_seq[splice_cell[other]] + 1 == packet_seq[splice_cell[slot]]) begin
+            chain_has_prev[slot] = 1'b1;
+            chain_prev[slot] = splice_cell[other];
+          end
+          if (packet_seq[splice_cell[slot]] + 1 == packet_seq[splice_cell[other]]) begin
+            chain_has_next[slot] = 1'b1;
+            chain_next[slot] = splice_cell[other];
+          end
+        end
+      end
+    end
+  end
+
+  // the chains of the cycle before and the registers and records they left
+  logic              chain_check;
+  logic [       3:0] chain_valid;
+  logic [       5:0] chain_queue            [     4];
+  logic [CELL_W-1:0] chain_cell             [     4];
+  logic [GHOST_SEQ_W-1:0] chain_seq         [     4];
+  logic [       3:0] chain_prev_valid;
+  logic [CELL_W-1:0] chain_prev_cell        [     4];
+  logic [       3:0] chain_next_valid;
+  logic [CELL_W-1:0] chain_next_cell        [     4];
+  logic [       3:0] chain_listed;
+  logic [ SEQ_W-1:0] chain_seq_expected     [QUEUES];
+  logic [       3:0] chain_tail_ok;
+  logic [       3:0] chain_record_ok;
+
+  always_comb begin
+    for (int slot = 0; slot < 4; slot++) begin
+      logic [5:0] queue;
+      logic [REC_W-1:0] tail;
+      logic [REC_W-1:0] record;
+      logic in_head;
+      queue = chain_queue[slot];
+      tail = tail_records[queue*REC_W+:REC_W];
+      in_head = (head_cell[queue] == chain_cell[slot]);
+      record = in_head ? head_records[queue*REC_W+:REC_W] : shadow_record[chain_cell[slot]];
+      chain_tail_ok[slot] = (tail_cell[queue] == chain_cell[slot]) &&
+          (tail[SEQ_LSB+:SEQ_W] == chain_seq[slot][SEQ_W-1:0]) &&
+          (!chain_prev_valid[slot] || tail[PREV_LSB+:CELL_W] == chain_prev_cell[slot]);
+      // a lead on an empty queue keeps its record in the head registers
+      chain_record_ok[slot] = (in_head ? (!chain_prev_valid[slot] && !chain_listed[slot]) :
+          shadow_written[chain_cell[slot]]) &&
+          (record[NEXT_LSB+:CELL_W] == chain_next_cell[slot]) &&
+          (record[SEQ_LSB+:SEQ_W] == chain_seq[slot][SEQ_W-1:0]) &&
+          (!chain_prev_valid[slot] || record[PREV_LSB+:CELL_W] == chain_prev_cell[slot]);
+    end
+  end
 
   // per lane: the evicted run and packet
   wire  [ LANES-1:0] run_take = lm_evict_run_valid & po_evict_run_ready;
@@ -269,6 +348,8 @@ module sbm_link_mem_sva #(
       runs_open <= '0;
       read_check <= '0;
       walk_expected_valid <= '0;
+      chain_check <= 1'b0;
+      chain_valid <= '0;
     end else begin
       logic [GHOST_SEQ_W-1:0] commits[QUEUES];
       logic [QUEUES-1:0] touched;
@@ -307,18 +388,43 @@ module sbm_link_mem_sva #(
       end
       commit_count <= commits;
 
-      // splices of one cycle are on distinct queues
+      // what this cycle's chains must leave, seen from the queues before them
+      chain_check <= 1'b1;
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        chain_seq_expected[queue] <= splice_seq[queue] + SEQ_W'(chain_count[queue]);
+      end
       for (int slot = 0; slot < 4; slot++) begin
-        if (splice[slot]) begin
-          logic [5:0] queue;
-          logic [CELL_W-1:0] first;
-          queue = splice_queue[slot*6+:6];
-          first = splice_first_cell[slot*CELL_W+:CELL_W];
-          packet_state[first] <= PACKET_SPLICED;
-          splice_count[queue] <= splice_count[queue] + 1'b1;
-          listed[queue].push_back(first);
-          touched[queue] = 1'b1;
+        logic [5:0] queue;
+        queue = splice_queue[slot*6+:6];
+        chain_valid[slot] <= splice[slot];
+        chain_queue[slot] <= queue;
+        chain_cell[slot] <= splice_cell[slot];
+        chain_seq[slot] <= packet_seq[splice_cell[slot]];
+        chain_prev_valid[slot] <= chain_has_prev[slot];
+        chain_prev_cell[slot] <= chain_prev[slot];
+        chain_next_valid[slot] <= chain_has_next[slot];
+        chain_next_cell[slot] <= chain_next[slot];
+        chain_listed[slot] <= (listed[queue].size() != 0);
+        if (splice[slot] && chain_has_next[slot] && !chain_has_prev[slot]) begin
+          if (listed[queue].size() != 0) chains_listed++;
+          else chains_empty++;
         end
+      end
+
+      // splices: the slots of one queue go in as a chain, oldest commit first
+      for (int rank = 0; rank < 4; rank++) begin
+        for (int slot = 0; slot < 4; slot++) begin
+          if (splice[slot] && splice_rank[slot] == rank) begin
+            logic [5:0] queue;
+            queue = splice_queue[slot*6+:6];
+            packet_state[splice_cell[slot]] <= PACKET_SPLICED;
+            listed[queue].push_back(splice_cell[slot]);
+            touched[queue] = 1'b1;
+          end
+        end
+      end
+      for (int queue = 0; queue < QUEUES; queue++) begin
+        splice_count[queue] <= splice_count[queue] + chain_count[queue];
       end
 
       // starts
@@ -555,22 +661,37 @@ module sbm_link_mem_sva #(
         expected_head[occ_start_queue[port*6+:6]]);
   end
 
-  // splices in commit order, each packet once
+  // Splices in commit order, each packet once. The packets of a queue spliced
+  // together are its next ones in commit order, and the older ticket holds
+  // the older packet.
   for (genvar slot = 0; slot < 4; slot++) begin : g_splice
     a_splice_sent :
     assert property (splice[slot] |->
-        packet_state[splice_first_cell[slot*CELL_W+:CELL_W]] == PACKET_SENT &&
-        packet_queue[splice_first_cell[slot*CELL_W+:CELL_W]] == splice_queue[slot*6+:6]);
+        packet_state[splice_cell[slot]] == PACKET_SENT &&
+        packet_queue[splice_cell[slot]] == splice_queue[slot*6+:6]);
 
     a_splice_order :
-    assert property (splice[slot] |-> packet_seq[splice_first_cell[slot*CELL_W+:CELL_W]] ==
-        splice_count[splice_queue[slot*6+:6]]);
+    assert property (splice[slot] |-> packet_seq[splice_cell[slot]] ==
+        splice_count[splice_queue[slot*6+:6]] + splice_rank[slot]);
 
-    for (genvar other = slot + 1; other < 4; other++) begin : g_other
-      a_splice_queues_apart :
-      assert property (splice[slot] && splice[other] |->
-          splice_queue[slot*6+:6] != splice_queue[other*6+:6]);
+    for (genvar other = 0; other < 4; other++) begin : g_other
+      if (other != slot) begin : g_pair
+        wire [7:0] age = splice_ticket[other*8+:8] - splice_ticket[slot*8+:8];
+        a_splice_ticket_order :
+        assert property (splice[slot] && splice[other] &&
+            splice_queue[other*6+:6] == splice_queue[slot*6+:6] |->
+            age[7] == (packet_seq[splice_cell[other]] < packet_seq[splice_cell[slot]]));
+      end
     end
+
+    // the youngest packet of a chain is the tail, and every other one has its
+    // record queued with the next packet (or in the head registers, as the
+    // lead on an empty queue)
+    a_chain_tail :
+    assert property (chain_valid[slot] && !chain_next_valid[slot] |-> chain_tail_ok[slot]);
+
+    a_chain_record :
+    assert property (chain_valid[slot] && chain_next_valid[slot] |-> chain_record_ok[slot]);
   end
 
   // runs, events and the unlink belong to the open walk of their lane
@@ -647,6 +768,10 @@ module sbm_link_mem_sva #(
     a_queue_seq :
     assert property (settled[queue] |-> splice_seq[queue] == splice_count[queue][SEQ_W-1:0]);
 
+    // the splice count rises by the packets spliced
+    a_chain_count :
+    assert property (chain_check |-> splice_seq[queue] == chain_seq_expected[queue]);
+
     a_queue_links :
     assert property (!links_bad[queue]);
 
@@ -667,12 +792,15 @@ module sbm_link_mem_sva #(
              unlinks_held, reads_held);
     $display("link memory checker: %0d cycles with two or more unlinks", unlinks_together);
     $display("link memory checker: %0d cycles with two or more splices", splices_together);
+    $display("link memory checker: %0d chains after a listed tail, %0d on an empty queue",
+             chains_listed, chains_empty);
     $display("link memory checker: %0d cycles with two or more record reads of walkers",
              reads_together);
     $display("link memory checker: at most %0d evictions in one cycle", evictions_most);
     if (walks < 100 || evictions < 100 || meet_splice_unlink < 10 || meet_splice_detach < 10 ||
         meet_all < 1 || walks_together < 100 || evictions_together < 10 || unlinks_held < 10 ||
-        reads_held < 10 || reads_together < 10 || unlinks_together < 10 || splices_together < 10)
+        reads_held < 10 || reads_together < 10 || unlinks_together < 10 || splices_together < 10 ||
+        chains_listed < 10 || chains_empty < 1)
       $error("link memory checker: too few walks, evictions or meetings");
   end
 
@@ -713,6 +841,7 @@ bind sbm_link_mem sbm_link_mem_sva #(
     .lm_evict_packet_cells(lm_evict_packet_cells),
     .splice               (splice),
     .splice_queue         (splice_queue),
+    .splice_ticket        (splice_ticket),
     .splice_first_cell    (splice_first_cell),
     .present              (u_queues.present_reg),
     .pending              (u_queues.pending_reg),
