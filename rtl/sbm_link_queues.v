@@ -306,7 +306,7 @@ module sbm_link_queues #(
   // oldest ticket goes first, and a slot also waits while any older slot of
   // its queue waits. A refilled slot is younger than every waiting one, so no
   // slot waits more than three cycles with room.
-  localparam RANK_W = $clog2(SPLICES);
+  localparam RANK_W = (SPLICES > 1) ? $clog2(SPLICES) : 1;
 
   wire [        SPLICES-1:0] splice_present;
   wire [        SPLICES-1:0] splice_lead;
