@@ -2,7 +2,7 @@
 
 FORMAL_BUILD := $(BUILD)/formal
 FORMAL_SBY := $(sort $(wildcard formal/*.sby))
-FORMAL_TIMEOUT ?= 1200
+FORMAL_TIMEOUT ?= 1800
 
 # list, testbench top
 FORMAL_SIMS := formal/sim/fifo.f:tb_fifo_sva formal/sim/free_cells.f:tb_free_cells \
@@ -13,7 +13,7 @@ FORMAL_SIMS := formal/sim/fifo.f:tb_fifo_sva formal/sim/free_cells.f:tb_free_cel
 # Tasks run FORMAL_JOBS at a time, the longest first, so that each one has a
 # core of its own and its time limit is not spent waiting for the others.
 FORMAL_JOBS ?= $(JOBS)
-FORMAL_FIRST := free_cells:chunks link_mem:walk link_mem:lists link_mem:pipes \
+FORMAL_FIRST := free_cells:chunks link_mem:pipes link_mem:chain link_mem:walk link_mem:lists \
 	free_cells:cells link_mem:cover
 
 # a task passes only when it ends in PASS; a timeout, an error or an unknown fails

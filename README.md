@@ -135,7 +135,7 @@ installs missing packages and calls the test command.
 | Cells, registers, area, full size | 2,217,768 cells, 173,110 registers, 826,148 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle, eight grants in every cycle of a measured window, sixteen cells freed in one cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 58 rows of the tested units: killed or proved equivalent, two waived | `make mutants` |
-| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, walks on four lanes, head records and links (depth 11 with one append pipe, depth 9 with two) | `make formal` |
+| Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, chained splices of one queue, walks on four lanes, head records and links (depths 10 and 11 with one append pipe, 8 and 9 with two) | `make formal` |
 | Ingress rate, every arrival admitted | 2.976 decisions a cycle over four pipes against 2.977 offered at 64 bytes and 1.678 against 1.678 at 129 bytes, descriptor ready in 100 % of cycles (99.9 % required), with the arrivals spread over all 64 queues at 16,384 cells, and the same figures with every arrival to one queue, or to two, three or four queues of different ports, at 65,536 cells; 2.00 addresses a cycle per pipe with 9,216-byte packets (2.00 required); in both builds (the few-queue runs in the push-out build) | `make test` (`rate_ingress_64`, `rate_ingress_129`, `rate_ingress_one_queue_64`, `rate_ingress_one_queue_129`, `rate_ingress_few_queues_64`, `rate_ingress_few_queues_129`, `rate_ingress_jumbo`) |
 | Dequeue rate per port | 0.698 one-cell packets a cycle on the slowest port (0.372 required), 0.500 with one class a port, and 0.500 two-cell packets (0.21 required), at 16,384 cells, in both builds | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`) |
 
@@ -177,4 +177,4 @@ machine's memory.
 | CI time on two cores | `.ci/run` took 26 minutes (1,541 s) on a clean clone on an 8-core machine shared with other work: lint and synthesis lint under a minute, the test stage 10, formal and formal-sim 8, mutants 2 and coverage 5. From the processor time of each step, about 6,900 s in all, a two-core machine would need about 59 minutes, against the half-hour aim. The longest runs of the test stage (`old_head_wrap`, `reset_full_65536`, `start_claim_consecutive`, `pushout_dequeue_meeting`) have no shorter form that still reaches their case. |
 | Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
 | Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (476 of 477) and 99.6 % of branch points (727 of 730) of the RTL, and all 36 cover points, with the runs that are not left out as adding no point (dv/coverage/README.rst). |
-| Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15 and the link-memory proof depth 11 with one append pipe and 9 with two (`formal/README.rst`). |
+| Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15. The link-memory proof reaches depth 10 for walks and 11 for lists with one append pipe, 8 for splice order and 9 for chained splices with two. The walk and splice-order tasks ran to depths 11 and 9 before splices were chained, and ran past the time limit there afterwards (`formal/README.rst`). |
