@@ -792,15 +792,16 @@ Formal
 ------
 
 ``make formal`` runs SymbiYosys on small instances (``formal/README.rst``),
-seven tasks in all. The FIFO has a full proof of order and of nothing lost
+eight tasks in all. The FIFO has a full proof of order and of nothing lost
 or duplicated. The free-cell manager has bounded proofs at 128 cells of the
 exclusive ownership of a watched cell (depth 11) and of the bank and list
 bookkeeping (depth 15). The link memory harness, at 16 cells with its four
 walkers, checks splices in commit order, heads, walks and evicted packets
-(``walk``, depth 11), the head and tail registers and the records' links
-(``lists``, depth 11), commit order with two pipes (``pipes``, depth 9), and
-reaches its cover points, among them two lanes evicting in one cycle
-(``cover``, depth 11).
+(``walk``, depth 10), the head and tail registers and the records' links
+(``lists``, depth 11), commit order with two pipes (``pipes``, depth 8),
+the splice count, tail and records that a chain of one queue leaves
+(``chain``, depth 9), and reaches its cover points, among them a chain on an
+empty queue and two lanes evicting in one cycle (``cover``, depth 11).
 
 The admission and occupancy properties have no proof. They (``F`` within
 bounds, conservation of cells, ``elig <= len``, verdict latency, no packet
