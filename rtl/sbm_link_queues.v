@@ -467,6 +467,7 @@ module sbm_link_queues #(
       wire follows_head = chained && (rank == {{(RANK_W - 1) {1'b0}}, 1'b1}) && !before_present;
       wire [CELL_W-1:0] old_tail = chained ? previous_cell : before_tail;
       wire [REC_W-1:0] old_record = chained ? previous_record : before_tail_record;
+      wire [REC_W-1:0] old_linked = set_next(old_record, first_cell);
       wire [SEQ_W-1:0] seq = splice_seq_reg[queue] + {{(SEQ_W - RANK_W) {1'b0}}, rank};
 
       assign splice_present[slot] = before_present;
@@ -474,13 +475,12 @@ module sbm_link_queues #(
       assign splice_rank[slot*RANK_W+:RANK_W] = rank;
       assign splice_follows_head[slot] = follows_head;
       assign splice_head[slot*CELL_W+:CELL_W] = before_present ? before_head : first_cell;
+      // only a lead writes the head, and its old record is the tail's
       assign splice_head_record[slot*REC_W+:REC_W] =
           !before_present ? splice_record[slot*REC_W+:REC_W] :
-          single ? set_next(
-          before_tail_record, first_cell
-      ) : before_head_record;
+          single ? old_linked : before_head_record;
       assign splice_old_tail[slot*CELL_W+:CELL_W] = old_tail;
-      assign splice_old_record[slot*REC_W+:REC_W] = set_next(old_record, first_cell);
+      assign splice_old_record[slot*REC_W+:REC_W] = old_linked;
       assign splice_seq[slot*SEQ_W+:SEQ_W] = seq;
       assign splice_record[slot*REC_W+:REC_W] = {
         seq,
