@@ -62,7 +62,10 @@ module sbm_admit_loop #(
   localparam BEYOND_W = `SBM_BEYOND_W;
   localparam REGION_W = `SBM_REGION_CELLS_W;
   localparam TAKEN_W = `SBM_TAKEN_W;
+  localparam TOP_W = SUM_W + 1;
+  localparam LIMIT_W = SUM_W + 2;
   localparam PREFIX_BITS = (ENTRIES + 1) * SUM_W;
+  localparam TOP_BITS = (ENTRIES + 1) * TOP_W;
   localparam QLEN_BITS = QUEUES * NW;
   localparam PLEN_BITS = PORTS * NW;
   localparam COUNT_BITS = QUEUES * COUNT_W;
@@ -74,6 +77,7 @@ module sbm_admit_loop #(
   localparam signed [WIDE_W-1:0] LIMIT = `SBM_DELTA_LIMIT;
   localparam [DW-1:0] LIMIT_NARROW = `SBM_DELTA_LIMIT;
   localparam signed [WIDE_W-1:0] OVERSHOOT = `SBM_EVICT_OVERSHOOT;
+  localparam [TOP_W-1:0] MAX_TOP = `SBM_MAX_CELLS;
 
   // window cell sums from the top, four levels of adders
   reg [QUEUES*PREFIX_BITS-1:0] window_prefix;
@@ -100,6 +104,15 @@ module sbm_admit_loop #(
         window_prefix[(queue*(ENTRIES+1)+entry+1)*SUM_W+:SUM_W] = sum[entry];
       end
     end
+  end
+
+  // window sums one packet up, the top of a queue whose base is that sum
+  reg [QUEUES*TOP_BITS-1:0] window_top;
+
+  always @* begin : top_sums
+    integer position;
+    for (position = 0; position < QUEUES * (ENTRIES + 1); position = position + 1)
+    window_top[position*TOP_W+:TOP_W] = {1'b0, window_prefix[position*SUM_W+:SUM_W]} + MAX_TOP;
   end
 
   // dequeue starts enter as the first changes of the cycle
@@ -204,15 +217,26 @@ module sbm_admit_loop #(
   reg [QUEUES*DW-1:0] elig_start;
   reg [QUEUES*DW-1:0] room_start;
   reg [QUEUES*DW-1:0] least_start;
+  reg [QUEUES*ENTRIES-1:0] live_start;
+  reg [QUEUES*TOP_W-1:0] top_start;
+  reg [QUEUES*LIMIT_W-1:0] limit_start;
 
   always @* begin : start_bases
     integer queue;
+    integer entry;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      for (entry = 1; entry <= ENTRIES; entry = entry + 1) begin
+        live_start[queue*ENTRIES+entry-1] = (entry <= start_count[queue*COUNT_W+:COUNT_W]);
+      end
+      top_start[queue*TOP_W+:TOP_W] = MAX_TOP;
       elig_start[queue*DW+:DW] = elig_cap[queue*DW+:DW] - start_taken[queue*DW+:DW];
       room_start[queue*DW+:DW] = room[queue*DW+:DW] - start_taken[queue*DW+:DW];
       if ($signed(room_start[queue*DW+:DW]) < $signed(elig_start[queue*DW+:DW]))
         least_start[queue*DW+:DW] = room_start[queue*DW+:DW];
       else least_start[queue*DW+:DW] = elig_start[queue*DW+:DW];
+      limit_start[queue*LIMIT_W+:LIMIT_W] = {
+        {(LIMIT_W - DW) {least_start[queue*DW+DW-1]}}, least_start[queue*DW+:DW]
+      };
     end
   end
 
@@ -220,29 +244,33 @@ module sbm_admit_loop #(
   genvar pipe;
   generate
     for (pipe = 0; pipe < PIPES; pipe = pipe + 1) begin : g_step
-      wire [          DW-1:0] spent_before;
-      wire [    PORTS*DW-1:0] change_before;
-      wire [   QUEUES*DW-1:0] elig_before;
-      wire [   QUEUES*DW-1:0] room_before;
-      wire [   QUEUES*DW-1:0] least_before;
-      wire [QUEUES*SUM_W-1:0] base_before;
-      wire [QUEUES*SUM_W-1:0] left_before;
-      wire [   QUEUES*DW-1:0] taken_before;
-      wire [   QUEUES*DW-1:0] added_before;
-      wire [  COUNT_BITS-1:0] pops_before;
+      wire [            DW-1:0] spent_before;
+      wire [      PORTS*DW-1:0] change_before;
+      wire [     QUEUES*DW-1:0] elig_before;
+      wire [     QUEUES*DW-1:0] room_before;
+      wire [     QUEUES*DW-1:0] least_before;
+      wire [  QUEUES*SUM_W-1:0] base_before;
+      wire [  QUEUES*SUM_W-1:0] left_before;
+      wire [     QUEUES*DW-1:0] taken_before;
+      wire [     QUEUES*DW-1:0] added_before;
+      wire [    COUNT_BITS-1:0] pops_before;
+      wire [QUEUES*ENTRIES-1:0] live_before;
+      wire [  QUEUES*TOP_W-1:0] top_before;
+      wire [QUEUES*LIMIT_W-1:0] limit_before;
 
-
-      wire [          DW-1:0] spent_after;
-      wire [    PORTS*DW-1:0] change_after;
-      wire [   QUEUES*DW-1:0] elig_after;
-      wire [   QUEUES*DW-1:0] room_after;
-      wire [   QUEUES*DW-1:0] least_after;
-      wire [QUEUES*SUM_W-1:0] base_after;
-      wire [QUEUES*SUM_W-1:0] left_after;
-      wire [   QUEUES*DW-1:0] taken_after;
-      wire [   QUEUES*DW-1:0] added_after;
-      wire [  COUNT_BITS-1:0] pops_after;
-
+      wire [            DW-1:0] spent_after;
+      wire [      PORTS*DW-1:0] change_after;
+      wire [     QUEUES*DW-1:0] elig_after;
+      wire [     QUEUES*DW-1:0] room_after;
+      wire [     QUEUES*DW-1:0] least_after;
+      wire [  QUEUES*SUM_W-1:0] base_after;
+      wire [  QUEUES*SUM_W-1:0] left_after;
+      wire [     QUEUES*DW-1:0] taken_after;
+      wire [     QUEUES*DW-1:0] added_after;
+      wire [    COUNT_BITS-1:0] pops_after;
+      wire [QUEUES*ENTRIES-1:0] live_after;
+      wire [  QUEUES*TOP_W-1:0] top_after;
+      wire [QUEUES*LIMIT_W-1:0] limit_after;
 
       if (pipe == 0) begin : g_first
         assign spent_before  = {DW{1'b0}};
@@ -255,6 +283,9 @@ module sbm_admit_loop #(
         assign taken_before  = start_taken;
         assign added_before  = {QUEUES * DW{1'b0}};
         assign pops_before   = {COUNT_BITS{1'b0}};
+        assign live_before   = live_start;
+        assign top_before    = top_start;
+        assign limit_before  = limit_start;
       end else begin : g_next
         assign spent_before  = g_step[pipe-1].spent_after;
         assign change_before = g_step[pipe-1].change_after;
@@ -266,6 +297,9 @@ module sbm_admit_loop #(
         assign taken_before  = g_step[pipe-1].taken_after;
         assign added_before  = g_step[pipe-1].added_after;
         assign pops_before   = g_step[pipe-1].pops_after;
+        assign live_before   = g_step[pipe-1].live_after;
+        assign top_before    = g_step[pipe-1].top_after;
+        assign limit_before  = g_step[pipe-1].limit_after;
       end
 
       sbm_admit_step #(
@@ -282,6 +316,7 @@ module sbm_admit_loop #(
           .resv             (resv),
           .alpha            (alpha),
           .window_prefix    (window_prefix),
+          .window_top       (window_top),
           .window_count     (start_count),
           .queue_len        (queue_len),
           .free_start       (free_in),
@@ -295,6 +330,9 @@ module sbm_admit_loop #(
           .pops_in          (pops_before),
           .taken_in         (taken_before),
           .added_in         (added_before),
+          .live_in          (live_before),
+          .top_in           (top_before),
+          .limit_in         (limit_before),
           .spent_out        (spent_after),
           .port_change_out  (change_after),
           .elig_out         (elig_after),
@@ -305,6 +343,9 @@ module sbm_admit_loop #(
           .pops_out         (pops_after),
           .taken_out        (taken_after),
           .added_out        (added_after),
+          .live_out         (live_after),
+          .top_out          (top_after),
+          .limit_out        (limit_after),
           .code             (code[pipe*CODE_W+:CODE_W]),
           .admitted         (admitted[pipe]),
           .claimed          (claimed[pipe]),
@@ -402,7 +443,10 @@ module sbm_admit_loop #(
     g_step[PIPES-1].room_after,
     g_step[PIPES-1].least_after,
     g_step[PIPES-1].base_after,
-    g_step[PIPES-1].left_after
+    g_step[PIPES-1].left_after,
+    g_step[PIPES-1].live_after,
+    g_step[PIPES-1].top_after,
+    g_step[PIPES-1].limit_after
   };
 
 endmodule

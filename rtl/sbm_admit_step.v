@@ -12,34 +12,41 @@ module sbm_admit_step #(
     input wire [    `SBM_DELTA_W-1:0] arrival_avail,
     input wire [ 28*`SBM_DELTA_W-1:0] arrival_lead,
 
-    input wire [                               8*`SBM_RESV_W-1:0] resv,
-    input wire [                              8*`SBM_ALPHA_W-1:0] alpha,
-    input wire [64*(`SBM_WINDOW_PACKETS+1)*`SBM_WINDOW_SUM_W-1:0] window_prefix,
-    input wire [                      64*`SBM_WINDOW_COUNT_W-1:0] window_count,
-    input wire [                    64*($clog2(NUM_CELLS)+1)-1:0] queue_len,
-    input wire [                       ($clog2(NUM_CELLS)+1)-1:0] free_start,
+    input wire [                                   8*`SBM_RESV_W-1:0] resv,
+    input wire [                                  8*`SBM_ALPHA_W-1:0] alpha,
+    input wire [    64*(`SBM_WINDOW_PACKETS+1)*`SBM_WINDOW_SUM_W-1:0] window_prefix,
+    input wire [64*(`SBM_WINDOW_PACKETS+1)*(`SBM_WINDOW_SUM_W+1)-1:0] window_top,
+    input wire [                          64*`SBM_WINDOW_COUNT_W-1:0] window_count,
+    input wire [                        64*($clog2(NUM_CELLS)+1)-1:0] queue_len,
+    input wire [                           ($clog2(NUM_CELLS)+1)-1:0] free_start,
 
-    input wire [          `SBM_DELTA_W-1:0] spent_in,
-    input wire [        8*`SBM_DELTA_W-1:0] port_change_in,
-    input wire [       64*`SBM_DELTA_W-1:0] elig_in,
-    input wire [       64*`SBM_DELTA_W-1:0] room_in,
-    input wire [       64*`SBM_DELTA_W-1:0] least_in,
-    input wire [  64*`SBM_WINDOW_SUM_W-1:0] base_in,
-    input wire [  64*`SBM_WINDOW_SUM_W-1:0] left_in,
-    input wire [64*`SBM_WINDOW_COUNT_W-1:0] pops_in,
-    input wire [       64*`SBM_DELTA_W-1:0] taken_in,
-    input wire [       64*`SBM_DELTA_W-1:0] added_in,
+    input wire [            `SBM_DELTA_W-1:0] spent_in,
+    input wire [          8*`SBM_DELTA_W-1:0] port_change_in,
+    input wire [         64*`SBM_DELTA_W-1:0] elig_in,
+    input wire [         64*`SBM_DELTA_W-1:0] room_in,
+    input wire [         64*`SBM_DELTA_W-1:0] least_in,
+    input wire [    64*`SBM_WINDOW_SUM_W-1:0] base_in,
+    input wire [    64*`SBM_WINDOW_SUM_W-1:0] left_in,
+    input wire [  64*`SBM_WINDOW_COUNT_W-1:0] pops_in,
+    input wire [         64*`SBM_DELTA_W-1:0] taken_in,
+    input wire [         64*`SBM_DELTA_W-1:0] added_in,
+    input wire [  64*`SBM_WINDOW_PACKETS-1:0] live_in,
+    input wire [64*(`SBM_WINDOW_SUM_W+1)-1:0] top_in,
+    input wire [64*(`SBM_WINDOW_SUM_W+2)-1:0] limit_in,
 
-    output reg [          `SBM_DELTA_W-1:0] spent_out,
-    output reg [        8*`SBM_DELTA_W-1:0] port_change_out,
-    output reg [       64*`SBM_DELTA_W-1:0] elig_out,
-    output reg [       64*`SBM_DELTA_W-1:0] room_out,
-    output reg [       64*`SBM_DELTA_W-1:0] least_out,
-    output reg [  64*`SBM_WINDOW_SUM_W-1:0] base_out,
-    output reg [  64*`SBM_WINDOW_SUM_W-1:0] left_out,
-    output reg [64*`SBM_WINDOW_COUNT_W-1:0] pops_out,
-    output reg [       64*`SBM_DELTA_W-1:0] taken_out,
-    output reg [       64*`SBM_DELTA_W-1:0] added_out,
+    output reg [            `SBM_DELTA_W-1:0] spent_out,
+    output reg [          8*`SBM_DELTA_W-1:0] port_change_out,
+    output reg [         64*`SBM_DELTA_W-1:0] elig_out,
+    output reg [         64*`SBM_DELTA_W-1:0] room_out,
+    output reg [         64*`SBM_DELTA_W-1:0] least_out,
+    output reg [    64*`SBM_WINDOW_SUM_W-1:0] base_out,
+    output reg [    64*`SBM_WINDOW_SUM_W-1:0] left_out,
+    output reg [  64*`SBM_WINDOW_COUNT_W-1:0] pops_out,
+    output reg [         64*`SBM_DELTA_W-1:0] taken_out,
+    output reg [         64*`SBM_DELTA_W-1:0] added_out,
+    output reg [  64*`SBM_WINDOW_PACKETS-1:0] live_out,
+    output reg [64*(`SBM_WINDOW_SUM_W+1)-1:0] top_out,
+    output reg [64*(`SBM_WINDOW_SUM_W+2)-1:0] limit_out,
 
     output reg [       `SBM_VERDICT_W-1:0] code,
     output reg                             admitted,
@@ -69,12 +76,17 @@ module sbm_admit_step #(
   localparam BEYOND_W = `SBM_BEYOND_W;
   localparam TAKEN_W = `SBM_TAKEN_W;
   localparam DW = `SBM_DELTA_W;
+  localparam TOP_W = SUM_W + 1;
+  localparam LIMIT_W = SUM_W + 2;
+  localparam MARK_W = SUM_W + 3;
   localparam PREFIX_BITS = (ENTRIES + 1) * SUM_W;
+  localparam TOP_BITS = (ENTRIES + 1) * TOP_W;
   localparam WW = ((NW > RESV_W) ? NW : RESV_W) + 2;
 
   // class offers are capped at one packet, which is all a deficit can use
   localparam OFFER_W = CELLS_W;
   localparam [DW-1:0] MAX_CELLS = `SBM_MAX_CELLS;
+  localparam [TOP_W-1:0] MAX_TOP = `SBM_MAX_CELLS;
 
   // first set flag, as a window position
   function [COUNT_W-1:0] first_set;
@@ -99,59 +111,60 @@ module sbm_admit_step #(
   wire fits_free = visible >= need;
   wire signed [DW-1:0] deficit = fits_free ? {DW{1'b0}} : need - visible;
 
-  // offers and whole-packet gains of every queue, before the victim is known
-  localparam RUN_BITS = ENTRIES * SUM_W;
-
-  reg [ QUEUES*OFFER_W-1:0] queue_offer;
-  reg [ QUEUES*TAKEN_W-1:0] queue_gain;
-  reg [ QUEUES*ENTRIES-1:0] queue_full;
-  reg [ QUEUES*ENTRIES-1:0] queue_live;
-  reg [QUEUES*RUN_BITS-1:0] queue_run;
+  // Offers and whole-packet ends of every queue, before the victim is known. The window
+  // sums are compared against the queue's top (base plus one packet) and limit (base plus
+  // least), which a claim of whole packets leaves unchanged, so no sum is formed per entry.
+  reg [QUEUES*OFFER_W-1:0] queue_offer;
+  reg [QUEUES*SUM_W-1:0] queue_end;
+  reg [QUEUES*ENTRIES-1:0] queue_full;
 
   always @* begin : queue_offers
     integer queue;
     integer entry;
-    reg [COUNT_W-1:0] count;
     reg [ENTRIES:0] reached;
-    reg [ENTRIES:0] live;
-    reg [COUNT_W-1:0] stop;
-    reg [TAKEN_W-1:0] cells;
+    reg [SUM_W-1:0] prefix;
+    reg [SUM_W-1:0] base;
+    reg [TOP_W-1:0] top;
+    reg signed [LIMIT_W-1:0] limit;
+    reg [SUM_W-1:0] stop_end;
+    reg empty;
+    reg wide;
     reg signed [DW-1:0] least;
     reg signed [DW-1:0] capped;
-    reg [OFFER_W-1:0] full;
-    reg signed [DW-1:0] excess;
+    reg unused_high;
 
+    unused_high = 1'b0;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
-      count  = window_count[queue*COUNT_W+:COUNT_W];
       least  = least_in[queue*DW+:DW];
       capped = least;
       if (least < $signed({DW{1'b0}})) capped = {DW{1'b0}};
       if (least > $signed(MAX_CELLS)) capped = MAX_CELLS;
-      full = capped[OFFER_W-1:0];
+      queue_offer[queue*OFFER_W+:OFFER_W] = capped[OFFER_W-1:0];
+      unused_high = unused_high ^ (^capped[DW-1:OFFER_W]);
+
+      base = base_in[queue*SUM_W+:SUM_W];
+      top = top_in[queue*TOP_W+:TOP_W];
+      limit = limit_in[queue*LIMIT_W+:LIMIT_W];
+      empty = (limit <= $signed({2'b00, base}));
+      wide = (limit >= $signed({1'b0, top}));
 
       reached[0] = 1'b0;
-      live[0] = 1'b0;
-      cells = {TAKEN_W{1'b0}};
       for (entry = 1; entry <= ENTRIES; entry = entry + 1) begin
-        queue_run[(queue*ENTRIES+entry-1)*SUM_W+:SUM_W] =
-            window_prefix[(queue*(ENTRIES+1)+entry)*SUM_W+:SUM_W] - base_in[queue*SUM_W+:SUM_W];
-        excess = $signed({{(DW - SUM_W) {1'b0}},
-                          window_prefix[(queue*(ENTRIES+1)+entry)*SUM_W+:SUM_W]}) -
-            $signed({{(DW - SUM_W) {1'b0}}, base_in[queue*SUM_W+:SUM_W]}) - capped;
-        live[entry] = entry <= count && entry > pops_in[queue*COUNT_W+:COUNT_W];
-        reached[entry] = live[entry] && !excess[DW-1];
+        prefix = window_prefix[(queue*(ENTRIES+1)+entry)*SUM_W+:SUM_W];
+        reached[entry] = live_in[queue*ENTRIES+entry-1]
+            && (empty || {1'b0, prefix} >= top || $signed({2'b00, prefix}) >= limit);
       end
-      stop = first_set(reached, count);
+      stop_end = {SUM_W{1'b0}};
       for (entry = 1; entry <= ENTRIES; entry = entry + 1) begin
-        if (stop == entry[COUNT_W-1:0]) cells = queue_run[(queue*ENTRIES+entry-1)*SUM_W+:TAKEN_W];
+        if (reached[entry] && !reached[entry-1])
+          stop_end = stop_end | window_prefix[(queue*(ENTRIES+1)+entry)*SUM_W+:SUM_W];
       end
 
-      queue_offer[queue*OFFER_W+:OFFER_W] = full;
-      queue_full[queue*ENTRIES+:ENTRIES]  = reached[ENTRIES:1];
-      queue_live[queue*ENTRIES+:ENTRIES]  = live[ENTRIES:1];
-      if (capped == {DW{1'b0}}) queue_gain[queue*TAKEN_W+:TAKEN_W] = {TAKEN_W{1'b0}};
-      else if (reached[ENTRIES:1] != {ENTRIES{1'b0}}) queue_gain[queue*TAKEN_W+:TAKEN_W] = cells;
-      else queue_gain[queue*TAKEN_W+:TAKEN_W] = {{(TAKEN_W - OFFER_W) {1'b0}}, full};
+      queue_full[queue*ENTRIES+:ENTRIES] = reached[ENTRIES:1];
+      if (empty) queue_end[queue*SUM_W+:SUM_W] = base;
+      else if (reached[ENTRIES:1] != {ENTRIES{1'b0}}) queue_end[queue*SUM_W+:SUM_W] = stop_end;
+      else if (wide) queue_end[queue*SUM_W+:SUM_W] = top[SUM_W-1:0];
+      else queue_end[queue*SUM_W+:SUM_W] = limit[SUM_W-1:0];
     end
   end
 
@@ -193,15 +206,17 @@ module sbm_admit_step #(
 
   // classes of the victim port, picked with the one-hot best flags
   reg [    CLASSES*OFFER_W-1:0] offer;
-  reg [    CLASSES*TAKEN_W-1:0] gain;
+  reg [      CLASSES*SUM_W-1:0] gain_end;
+  reg [      CLASSES*SUM_W-1:0] gain_base;
   reg [    CLASSES*ENTRIES-1:0] class_full;
   reg [    CLASSES*ENTRIES-1:0] class_live;
-  reg [   CLASSES*RUN_BITS-1:0] class_run;
   reg [CLASSES*PREFIX_BITS-1:0] class_prefix;
+  reg [   CLASSES*TOP_BITS-1:0] class_top;
   reg [    CLASSES*COUNT_W-1:0] class_count;
   reg [    CLASSES*COUNT_W-1:0] class_first;
   reg [      CLASSES*SUM_W-1:0] class_base;
   reg [      CLASSES*SUM_W-1:0] class_left;
+  reg [    CLASSES*LIMIT_W-1:0] class_limit;
 
   always @* begin : class_select
     integer port;
@@ -210,15 +225,17 @@ module sbm_admit_step #(
     reg allowed;
 
     offer = {CLASSES * OFFER_W{1'b0}};
-    gain = {CLASSES * TAKEN_W{1'b0}};
+    gain_end = {CLASSES * SUM_W{1'b0}};
+    gain_base = {CLASSES * SUM_W{1'b0}};
     class_full = {CLASSES * ENTRIES{1'b0}};
     class_live = {CLASSES * ENTRIES{1'b0}};
-    class_run = {CLASSES * RUN_BITS{1'b0}};
     class_prefix = {CLASSES * PREFIX_BITS{1'b0}};
+    class_top = {CLASSES * TOP_BITS{1'b0}};
     class_count = {CLASSES * COUNT_W{1'b0}};
     class_first = {CLASSES * COUNT_W{1'b0}};
     class_base = {CLASSES * SUM_W{1'b0}};
     class_left = {CLASSES * SUM_W{1'b0}};
+    class_limit = {CLASSES * LIMIT_W{1'b0}};
     for (port = 0; port < PORTS; port = port + 1) begin
       for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
         queue = {port[PORT_W-1:0], class_index[CLASS_W-1:0]};
@@ -226,17 +243,19 @@ module sbm_admit_step #(
             && !(port[PORT_W-1:0] == arrival_port && class_index[CLASS_W-1:0] >= arrival_class);
         offer[class_index*OFFER_W+:OFFER_W] = offer[class_index*OFFER_W+:OFFER_W]
             | (queue_offer[queue*OFFER_W+:OFFER_W] & {OFFER_W{allowed}});
-        gain[class_index*TAKEN_W+:TAKEN_W] = gain[class_index*TAKEN_W+:TAKEN_W]
-            | (queue_gain[queue*TAKEN_W+:TAKEN_W] & {TAKEN_W{allowed}});
+        gain_end[class_index*SUM_W+:SUM_W] = gain_end[class_index*SUM_W+:SUM_W]
+            | (queue_end[queue*SUM_W+:SUM_W] & {SUM_W{allowed}});
+        gain_base[class_index*SUM_W+:SUM_W] = gain_base[class_index*SUM_W+:SUM_W]
+            | (base_in[queue*SUM_W+:SUM_W] & {SUM_W{allowed}});
         class_full[class_index*ENTRIES+:ENTRIES] = class_full[class_index*ENTRIES+:ENTRIES]
             | (queue_full[queue*ENTRIES+:ENTRIES] & {ENTRIES{port_best[port]}});
         class_live[class_index*ENTRIES+:ENTRIES] = class_live[class_index*ENTRIES+:ENTRIES]
-            | (queue_live[queue*ENTRIES+:ENTRIES] & {ENTRIES{port_best[port]}});
-        class_run[class_index*RUN_BITS+:RUN_BITS] = class_run[class_index*RUN_BITS+:RUN_BITS]
-            | (queue_run[queue*RUN_BITS+:RUN_BITS] & {RUN_BITS{port_best[port]}});
+            | (live_in[queue*ENTRIES+:ENTRIES] & {ENTRIES{port_best[port]}});
         class_prefix[class_index*PREFIX_BITS+:PREFIX_BITS] =
             class_prefix[class_index*PREFIX_BITS+:PREFIX_BITS]
             | (window_prefix[queue*PREFIX_BITS+:PREFIX_BITS] & {PREFIX_BITS{port_best[port]}});
+        class_top[class_index*TOP_BITS+:TOP_BITS] = class_top[class_index*TOP_BITS+:TOP_BITS]
+            | (window_top[queue*TOP_BITS+:TOP_BITS] & {TOP_BITS{port_best[port]}});
         class_count[class_index*COUNT_W+:COUNT_W] = class_count[class_index*COUNT_W+:COUNT_W]
             | (window_count[queue*COUNT_W+:COUNT_W] & {COUNT_W{port_best[port]}});
         class_first[class_index*COUNT_W+:COUNT_W] = class_first[class_index*COUNT_W+:COUNT_W]
@@ -245,62 +264,70 @@ module sbm_admit_step #(
             | (base_in[queue*SUM_W+:SUM_W] & {SUM_W{port_best[port]}});
         class_left[class_index*SUM_W+:SUM_W] = class_left[class_index*SUM_W+:SUM_W]
             | (left_in[queue*SUM_W+:SUM_W] & {SUM_W{port_best[port]}});
+        class_limit[class_index*LIMIT_W+:LIMIT_W] = class_limit[class_index*LIMIT_W+:LIMIT_W]
+            | (limit_in[queue*LIMIT_W+:LIMIT_W] & {LIMIT_W{port_best[port]}});
       end
     end
   end
 
-  // cells of the classes below each class, when each gives its whole gain
-  reg [CLASSES*DW-1:0] prior;
-  reg [        DW-1:0] offer_total;
+  // Each class stops at the first window sum at or above its mark, the deficit moved up by
+  // the class's base and down by the whole gains of the classes below. The gains enter the
+  // mark as ends less bases, in one sum per class.
+  reg [CLASSES*MARK_W-1:0] mark;
+  reg [            DW-1:0] offer_total;
 
-  always @* begin : class_prior
+  always @* begin : class_marks
     integer class_index;
-    integer level;
+    integer lower;
+    reg signed [MARK_W-1:0] sum;
 
     offer_total = {DW{1'b0}};
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
       offer_total = offer_total + {{(DW - OFFER_W) {1'b0}}, offer[class_index*OFFER_W+:OFFER_W]};
-      prior[class_index*DW+:DW] = {{(DW - TAKEN_W) {1'b0}}, gain[class_index*TAKEN_W+:TAKEN_W]};
-    end
-    for (level = 1; level < CLASSES; level = level * 2) begin
-      for (class_index = CLASSES - 1; class_index >= 0; class_index = class_index - 1) begin
-        if (class_index >= level)
-          prior[class_index*DW+:DW] = prior[class_index*DW+:DW] + prior[(class_index-level)*DW+:DW];
+      sum = {{(MARK_W - DW) {deficit[DW-1]}}, deficit} +
+          $signed({{(MARK_W - SUM_W) {1'b0}}, class_base[class_index*SUM_W+:SUM_W]});
+      for (lower = 0; lower < class_index; lower = lower + 1) begin
+        sum = sum + $signed({{(MARK_W - SUM_W) {1'b0}}, gain_base[lower*SUM_W+:SUM_W]}) -
+            $signed({{(MARK_W - SUM_W) {1'b0}}, gain_end[lower*SUM_W+:SUM_W]});
       end
+      mark[class_index*MARK_W+:MARK_W] = sum;
     end
-    prior = {prior[(CLASSES-1)*DW-1:0], {DW{1'b0}}};
   end
 
-  // Each class stops at the first window entry that covers its offer or the rest of the
-  // deficit. The running total at that entry, less the deficit, is the surplus of the class
-  // that finishes the claim.
-  reg [   CLASSES*NAMED_W-1:0] class_named;
-  reg [   CLASSES*TAKEN_W-1:0] class_cells;
-  reg [  CLASSES*BEYOND_W-1:0] class_beyond;
-  reg [        CLASSES*DW-1:0] class_taken;
-  reg [     CLASSES*SUM_W-1:0] class_end;
-  reg [           CLASSES-1:0] class_used;
-  reg [                DW-1:0] surplus;
+  // The window sum at the stop entry, less the mark, is the surplus of the class that
+  // finishes the claim.
+  reg [       CLASSES*NAMED_W-1:0] class_named;
+  reg [       CLASSES*TAKEN_W-1:0] class_cells;
+  reg [      CLASSES*BEYOND_W-1:0] class_beyond;
+  reg [            CLASSES*DW-1:0] class_taken;
+  reg [         CLASSES*SUM_W-1:0] class_end;
+  reg [               CLASSES-1:0] class_used;
+  reg [               CLASSES-1:0] class_found;
+  reg [       CLASSES*ENTRIES-1:0] class_live_next;
+  reg [         CLASSES*TOP_W-1:0] class_top_next;
+  reg [       CLASSES*LIMIT_W-1:0] class_limit_next;
+  reg [                    DW-1:0] surplus;
 
-  reg [CLASSES*ENTRIES*DW-1:0] class_excess;
+  reg [CLASSES*ENTRIES*MARK_W-1:0] class_excess;
 
   always @* begin : class_covers
     integer class_index;
     integer entry;
-    integer lower;
     reg [COUNT_W-1:0] count;
     reg [COUNT_W-1:0] first;
     reg [SUM_W-1:0] base;
     reg [SUM_W-1:0] left;
     reg [ENTRIES:0] reached;
+    reg [ENTRIES:0] stop_at;
     reg [COUNT_W-1:0] stop;
-    reg signed [DW-1:0] rest;
+    reg signed [MARK_W-1:0] mark_class;
+    reg signed [MARK_W-1:0] rest;
     reg signed [DW-1:0] target;
-    reg signed [DW-1:0] excess;
-    reg signed [DW-1:0] excess_at_stop;
-    reg [TAKEN_W-1:0] cells_at_stop;
+    reg signed [MARK_W-1:0] excess;
+    reg signed [MARK_W-1:0] excess_at_stop;
     reg [SUM_W-1:0] end_at_stop;
-    reg found;
+    reg [TOP_W-1:0] top_at_stop;
+    reg signed [LIMIT_W-1:0] limit;
 
     surplus = {DW{1'b0}};
     for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
@@ -308,57 +335,68 @@ module sbm_admit_step #(
       first = class_first[class_index*COUNT_W+:COUNT_W];
       base = class_base[class_index*SUM_W+:SUM_W];
       left = class_left[class_index*SUM_W+:SUM_W];
-      rest = deficit - $signed(prior[class_index*DW+:DW]);
-      target = (rest < $signed({{(DW - OFFER_W) {1'b0}}, offer[class_index*OFFER_W+:OFFER_W]})) ?
-          rest : {{(DW - OFFER_W) {1'b0}}, offer[class_index*OFFER_W+:OFFER_W]};
+      limit = class_limit[class_index*LIMIT_W+:LIMIT_W];
+      mark_class = mark[class_index*MARK_W+:MARK_W];
+      rest = mark_class - $signed({{(MARK_W - SUM_W) {1'b0}}, base});
+      if (rest < $signed({{(MARK_W - OFFER_W) {1'b0}}, offer[class_index*OFFER_W+:OFFER_W]}))
+        target = rest[DW-1:0];
+      else target = {{(DW - OFFER_W) {1'b0}}, offer[class_index*OFFER_W+:OFFER_W]};
       if (target < $signed({DW{1'b0}})) target = {DW{1'b0}};
 
-      // the running total at each entry, as one sum of the gains below
       reached[0] = 1'b0;
-      excess_at_stop = {DW{1'b0}};
-      cells_at_stop = {TAKEN_W{1'b0}};
-      end_at_stop = {SUM_W{1'b0}};
       for (entry = 1; entry <= ENTRIES; entry = entry + 1) begin
-        excess = $signed({{(DW - SUM_W) {1'b0}},
-                          class_run[(class_index*ENTRIES+entry-1)*SUM_W+:SUM_W]}) - deficit;
-        for (lower = 0; lower < class_index; lower = lower + 1) begin
-          excess = excess + $signed({{(DW - TAKEN_W) {1'b0}}, gain[lower*TAKEN_W+:TAKEN_W]});
-        end
-        class_excess[(class_index*ENTRIES+entry-1)*DW+:DW] = excess;
+        excess = $signed({{(MARK_W - SUM_W) {1'b0}},
+                          class_prefix[(class_index*(ENTRIES+1)+entry)*SUM_W+:SUM_W]}) - mark_class;
+        class_excess[(class_index*ENTRIES+entry-1)*MARK_W+:MARK_W] = excess;
         reached[entry] = class_live[class_index*ENTRIES+entry-1]
-            && (class_full[class_index*ENTRIES+entry-1] || !excess[DW-1]);
+            && (class_full[class_index*ENTRIES+entry-1] || !excess[MARK_W-1]);
       end
-      stop  = first_set(reached, count);
-      found = (stop != {COUNT_W{1'b0}});
+      stop = first_set(reached, count);
+      class_found[class_index] = (reached[ENTRIES:1] != {ENTRIES{1'b0}});
+      excess_at_stop = {MARK_W{1'b0}};
+      end_at_stop = {SUM_W{1'b0}};
+      top_at_stop = {TOP_W{1'b0}};
+      stop_at = {(ENTRIES + 1) {1'b0}};
       for (entry = 1; entry <= ENTRIES; entry = entry + 1) begin
-        if (stop == entry[COUNT_W-1:0]) begin
-          excess_at_stop = class_excess[(class_index*ENTRIES+entry-1)*DW+:DW];
-          cells_at_stop = class_run[(class_index*ENTRIES+entry-1)*SUM_W+:TAKEN_W];
-          end_at_stop = class_prefix[(class_index*(ENTRIES+1)+entry)*SUM_W+:SUM_W];
+        stop_at[entry] = reached[entry] && !reached[entry-1];
+        if (stop_at[entry]) begin
+          excess_at_stop = excess_at_stop | class_excess[(class_index*ENTRIES+entry-1)*MARK_W+:MARK_W];
+          end_at_stop = end_at_stop | class_prefix[(class_index*(ENTRIES+1)+entry)*SUM_W+:SUM_W];
+          top_at_stop = top_at_stop | class_top[(class_index*(ENTRIES+1)+entry)*TOP_W+:TOP_W];
         end
       end
 
       class_used[class_index] = (target != {DW{1'b0}});
+      class_live_next[class_index*ENTRIES+:ENTRIES] = {ENTRIES{1'b0}};
+      class_top_next[class_index*TOP_W+:TOP_W] = {1'b0, base + left} + MAX_TOP;
+      class_limit_next[class_index*LIMIT_W+:LIMIT_W] = limit;
       if (!class_used[class_index]) begin
         class_named[class_index*NAMED_W+:NAMED_W] = {NAMED_W{1'b0}};
         class_cells[class_index*TAKEN_W+:TAKEN_W] = {TAKEN_W{1'b0}};
         class_beyond[class_index*BEYOND_W+:BEYOND_W] = {BEYOND_W{1'b0}};
         class_end[class_index*SUM_W+:SUM_W] = base;
-      end else if (found) begin
+      end else if (class_found[class_index]) begin
         class_named[class_index*NAMED_W+:NAMED_W] = stop - first;
-        class_cells[class_index*TAKEN_W+:TAKEN_W] = cells_at_stop;
+        class_cells[class_index*TAKEN_W+:TAKEN_W] = end_at_stop[TAKEN_W-1:0] - base[TAKEN_W-1:0];
         class_beyond[class_index*BEYOND_W+:BEYOND_W] = {BEYOND_W{1'b0}};
         class_end[class_index*SUM_W+:SUM_W] = end_at_stop;
-        if (!excess_at_stop[DW-1]) surplus = surplus | excess_at_stop;
+        class_live_next[class_index*ENTRIES+:ENTRIES] = reached[ENTRIES:1] & ~stop_at[ENTRIES:1];
+        class_top_next[class_index*TOP_W+:TOP_W] = top_at_stop;
+        if (!excess_at_stop[MARK_W-1]) surplus = surplus | excess_at_stop[DW-1:0];
       end else begin
         class_named[class_index*NAMED_W+:NAMED_W] = count - first;
         class_cells[class_index*TAKEN_W+:TAKEN_W] = left[TAKEN_W-1:0];
         class_beyond[class_index*BEYOND_W+:BEYOND_W] = target[BEYOND_W-1:0] - left[BEYOND_W-1:0];
         class_end[class_index*SUM_W+:SUM_W] = base + left;
+        class_limit_next[class_index*LIMIT_W+:LIMIT_W] = limit +
+            $signed({{(LIMIT_W - SUM_W) {1'b0}}, left}) - {{(LIMIT_W - DW) {target[DW-1]}}, target};
       end
       // cells and beyond cells together: the stop entry's total, else the whole target
       if (!class_used[class_index]) class_taken[class_index*DW+:DW] = {DW{1'b0}};
-      else if (found) class_taken[class_index*DW+:DW] = {{(DW - TAKEN_W) {1'b0}}, cells_at_stop};
+      else if (class_found[class_index])
+        class_taken[class_index*DW+:DW] = {
+          {(DW - TAKEN_W) {1'b0}}, class_cells[class_index*TAKEN_W+:TAKEN_W]
+        };
       else class_taken[class_index*DW+:DW] = target;
     end
   end
@@ -403,6 +441,9 @@ module sbm_admit_step #(
     pops_out = pops_in;
     taken_out = taken_in;
     added_out = added_in;
+    live_out = live_in;
+    top_out = top_in;
+    limit_out = limit_in;
     admitted = 1'b0;
     claimed = 1'b0;
     victim_class = {CLASS_W{1'b0}};
@@ -438,6 +479,9 @@ module sbm_admit_step #(
       if ($signed(room_out[arrival_queue*DW+:DW]) < $signed(elig_in[arrival_queue*DW+:DW]))
         least_out[arrival_queue*DW+:DW] = room_out[arrival_queue*DW+:DW];
       else least_out[arrival_queue*DW+:DW] = elig_in[arrival_queue*DW+:DW];
+      limit_out[arrival_queue*LIMIT_W+:LIMIT_W] =
+          $signed({{(LIMIT_W - SUM_W) {1'b0}}, base_in[arrival_queue*SUM_W+:SUM_W]}) +
+          {{(LIMIT_W - DW) {least_out[arrival_queue*DW+DW-1]}}, least_out[arrival_queue*DW+:DW]};
       port_change_out[arrival_port*DW+:DW] = port_change_in[arrival_port*DW+:DW] + need;
       if (!claimed) spent_out = spent_in + need;
     end
@@ -461,7 +505,12 @@ module sbm_admit_step #(
         beyond[class_index*BEYOND_W+:BEYOND_W] = class_beyond[class_index*BEYOND_W+:BEYOND_W];
         taken[class_index*TAKEN_W+:TAKEN_W] = cells[TAKEN_W-1:0];
         offset[class_index*COUNT_W+:COUNT_W] = class_first[class_index*COUNT_W+:COUNT_W];
-        if (class_used[class_index]) victim_class = class_index[CLASS_W-1:0];
+        if (class_used[class_index]) begin
+          victim_class = class_index[CLASS_W-1:0];
+          live_out[queue*ENTRIES+:ENTRIES] = class_live_next[class_index*ENTRIES+:ENTRIES];
+          top_out[queue*TOP_W+:TOP_W] = class_top_next[class_index*TOP_W+:TOP_W];
+          limit_out[queue*LIMIT_W+:LIMIT_W] = class_limit_next[class_index*LIMIT_W+:LIMIT_W];
+        end
       end
     end
   end
