@@ -246,6 +246,8 @@ module sbm_admit_loop #(
     for (pipe = 0; pipe < PIPES; pipe = pipe + 1) begin : g_step
       wire [            DW-1:0] spent_before;
       wire [      PORTS*DW-1:0] change_before;
+      wire [            DW-1:0] surplus_before;
+      wire [         PORTS-1:0] victim_before;
       wire [     QUEUES*DW-1:0] elig_before;
       wire [     QUEUES*DW-1:0] room_before;
       wire [     QUEUES*DW-1:0] least_before;
@@ -260,6 +262,8 @@ module sbm_admit_loop #(
 
       wire [            DW-1:0] spent_after;
       wire [      PORTS*DW-1:0] change_after;
+      wire [            DW-1:0] surplus_after;
+      wire [         PORTS-1:0] victim_after;
       wire [     QUEUES*DW-1:0] elig_after;
       wire [     QUEUES*DW-1:0] room_after;
       wire [     QUEUES*DW-1:0] least_after;
@@ -275,6 +279,8 @@ module sbm_admit_loop #(
       if (pipe == 0) begin : g_first
         assign spent_before  = {DW{1'b0}};
         assign change_before = start_change;
+        assign surplus_before = {DW{1'b0}};
+        assign victim_before = {PORTS{1'b0}};
         assign elig_before   = elig_start;
         assign room_before   = room_start;
         assign least_before  = least_start;
@@ -289,6 +295,8 @@ module sbm_admit_loop #(
       end else begin : g_next
         assign spent_before  = g_step[pipe-1].spent_after;
         assign change_before = g_step[pipe-1].change_after;
+        assign surplus_before = g_step[pipe-1].surplus_after;
+        assign victim_before = g_step[pipe-1].victim_after;
         assign elig_before   = g_step[pipe-1].elig_after;
         assign room_before   = g_step[pipe-1].room_after;
         assign least_before  = g_step[pipe-1].least_after;
@@ -322,6 +330,8 @@ module sbm_admit_loop #(
           .free_start       (free_in),
           .spent_in         (spent_before),
           .port_change_in   (change_before),
+          .surplus_in       (surplus_before),
+          .victim_in        (victim_before),
           .elig_in          (elig_before),
           .room_in          (room_before),
           .least_in         (least_before),
@@ -335,6 +345,8 @@ module sbm_admit_loop #(
           .limit_in         (limit_before),
           .spent_out        (spent_after),
           .port_change_out  (change_after),
+          .surplus_out      (surplus_after),
+          .victim_out       (victim_after),
           .elig_out         (elig_after),
           .room_out         (room_after),
           .least_out        (least_after),
@@ -375,7 +387,8 @@ module sbm_admit_loop #(
     reg [WIDE_W-1:0] total;
     reg unused_high;
 
-    spent = {{(WIDE_W - DW) {g_step[PIPES-1].spent_after[DW-1]}}, g_step[PIPES-1].spent_after};
+    spent = {{(WIDE_W - DW) {g_step[PIPES-1].spent_after[DW-1]}}, g_step[PIPES-1].spent_after}
+        - {{(WIDE_W - DW) {g_step[PIPES-1].surplus_after[DW-1]}}, g_step[PIPES-1].surplus_after};
     total = {{(WIDE_W - NW) {1'b0}}, free_in} - spent;
     free_after = total[NW-1:0];
     unused_high = ^total[WIDE_W-1:NW];
@@ -400,6 +413,9 @@ module sbm_admit_loop #(
         {(WIDE_W - DW) {g_step[PIPES-1].change_after[port*DW+DW-1]}},
         g_step[PIPES-1].change_after[port*DW+:DW]
       };
+      if (g_step[PIPES-1].victim_after[port])
+        change = change
+            - {{(WIDE_W - DW) {g_step[PIPES-1].surplus_after[DW-1]}}, g_step[PIPES-1].surplus_after};
       total = {{(WIDE_W - NW) {1'b0}}, port_len[port*NW+:NW]} + change;
       plen_after[port*NW+:NW] = total[NW-1:0];
       unused_high = unused_high ^ (^total[WIDE_W-1:NW]);

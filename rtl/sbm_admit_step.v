@@ -22,6 +22,8 @@ module sbm_admit_step #(
 
     input wire [            `SBM_DELTA_W-1:0] spent_in,
     input wire [          8*`SBM_DELTA_W-1:0] port_change_in,
+    input wire [            `SBM_DELTA_W-1:0] surplus_in,
+    input wire [                         7:0] victim_in,
     input wire [         64*`SBM_DELTA_W-1:0] elig_in,
     input wire [         64*`SBM_DELTA_W-1:0] room_in,
     input wire [         64*`SBM_DELTA_W-1:0] least_in,
@@ -36,6 +38,8 @@ module sbm_admit_step #(
 
     output reg [            `SBM_DELTA_W-1:0] spent_out,
     output reg [          8*`SBM_DELTA_W-1:0] port_change_out,
+    output reg [            `SBM_DELTA_W-1:0] surplus_out,
+    output reg [                         7:0] victim_out,
     output reg [         64*`SBM_DELTA_W-1:0] elig_out,
     output reg [         64*`SBM_DELTA_W-1:0] room_out,
     output reg [         64*`SBM_DELTA_W-1:0] least_out,
@@ -104,9 +108,12 @@ module sbm_admit_step #(
 
   wire [QUEUE_W-1:0] arrival_queue = {arrival_port, arrival_class};
   wire signed [DW-1:0] need = {{(DW - CELLS_W) {1'b0}}, arrival_cells};
-  wire signed [DW-1:0] spent = spent_in;
+
+  // The surplus of the arrival before comes in apart from its spent cells and port change,
+  // and is added as the last term of the sums that need it.
+  wire signed [DW-1:0] spent = spent_in - surplus_in;
   wire signed [DW-1:0] avail = arrival_avail;
-  wire signed [DW-1:0] room_left = avail - spent;
+  wire signed [DW-1:0] room_left = avail - spent_in + surplus_in;
   wire signed [DW-1:0] visible = room_left[DW-1] ? {DW{1'b0}} : room_left;
   wire fits_free = visible >= need;
   wire signed [DW-1:0] deficit = fits_free ? {DW{1'b0}} : need - visible;
@@ -183,7 +190,8 @@ module sbm_admit_step #(
     for (port = 0; port < PORTS; port = port + 1) begin
       for (other = port + 1; other < PORTS; other = other + 1) begin
         lead = $signed(arrival_lead[pair*DW+:DW]) + $signed(port_change_in[port*DW+:DW]) -
-            $signed(port_change_in[other*DW+:DW]);
+            $signed(port_change_in[other*DW+:DW]) - (victim_in[port] ? surplus_in : {DW{1'b0}}) +
+            (victim_in[other] ? surplus_in : {DW{1'b0}});
         ahead[port*PORTS+other] = !lead[DW-1];
         ahead[other*PORTS+port] = lead[DW-1];
         pair = pair + 1;
@@ -206,8 +214,6 @@ module sbm_admit_step #(
 
   // classes of the victim port, picked with the one-hot best flags
   reg [    CLASSES*OFFER_W-1:0] offer;
-  reg [      CLASSES*SUM_W-1:0] gain_end;
-  reg [      CLASSES*SUM_W-1:0] gain_base;
   reg [    CLASSES*ENTRIES-1:0] class_full;
   reg [    CLASSES*ENTRIES-1:0] class_live;
   reg [CLASSES*PREFIX_BITS-1:0] class_prefix;
@@ -225,8 +231,6 @@ module sbm_admit_step #(
     reg allowed;
 
     offer = {CLASSES * OFFER_W{1'b0}};
-    gain_end = {CLASSES * SUM_W{1'b0}};
-    gain_base = {CLASSES * SUM_W{1'b0}};
     class_full = {CLASSES * ENTRIES{1'b0}};
     class_live = {CLASSES * ENTRIES{1'b0}};
     class_prefix = {CLASSES * PREFIX_BITS{1'b0}};
@@ -243,10 +247,6 @@ module sbm_admit_step #(
             && !(port[PORT_W-1:0] == arrival_port && class_index[CLASS_W-1:0] >= arrival_class);
         offer[class_index*OFFER_W+:OFFER_W] = offer[class_index*OFFER_W+:OFFER_W]
             | (queue_offer[queue*OFFER_W+:OFFER_W] & {OFFER_W{allowed}});
-        gain_end[class_index*SUM_W+:SUM_W] = gain_end[class_index*SUM_W+:SUM_W]
-            | (queue_end[queue*SUM_W+:SUM_W] & {SUM_W{allowed}});
-        gain_base[class_index*SUM_W+:SUM_W] = gain_base[class_index*SUM_W+:SUM_W]
-            | (base_in[queue*SUM_W+:SUM_W] & {SUM_W{allowed}});
         class_full[class_index*ENTRIES+:ENTRIES] = class_full[class_index*ENTRIES+:ENTRIES]
             | (queue_full[queue*ENTRIES+:ENTRIES] & {ENTRIES{port_best[port]}});
         class_live[class_index*ENTRIES+:ENTRIES] = class_live[class_index*ENTRIES+:ENTRIES]
@@ -271,26 +271,74 @@ module sbm_admit_step #(
   end
 
   // Each class stops at the first window sum at or above its mark, the deficit moved up by
-  // the class's base and down by the whole gains of the classes below. The gains enter the
-  // mark as ends less bases, in one sum per class.
+  // the class's base and down by the whole gains of the classes below. Marks, rests and
+  // offer totals are formed for every port while the victim is searched, and picked after.
+  reg [PORTS*CLASSES*TAKEN_W-1:0] port_gain;
+
+  always @* begin : port_gains
+    integer port;
+    integer class_index;
+    reg [QUEUE_W-1:0] queue;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
+        queue = {port[PORT_W-1:0], class_index[CLASS_W-1:0]};
+        port_gain[queue*TAKEN_W+:TAKEN_W] = queue_end[queue*SUM_W+:TAKEN_W] - base_in[queue*SUM_W+:TAKEN_W];
+        if (port[PORT_W-1:0] == arrival_port && class_index[CLASS_W-1:0] >= arrival_class)
+          port_gain[queue*TAKEN_W+:TAKEN_W] = {TAKEN_W{1'b0}};
+      end
+    end
+  end
+
+  reg [PORTS*CLASSES*MARK_W-1:0] port_mark;
+  reg [PORTS*CLASSES*MARK_W-1:0] port_rest;
+  reg [            PORTS*DW-1:0] port_offer;
+
+  always @* begin : port_marks
+    integer port;
+    integer class_index;
+    integer lower;
+    reg [QUEUE_W-1:0] queue;
+    reg signed [MARK_W-1:0] prior;
+
+    for (port = 0; port < PORTS; port = port + 1) begin
+      port_offer[port*DW+:DW] = {DW{1'b0}};
+      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
+        queue = {port[PORT_W-1:0], class_index[CLASS_W-1:0]};
+        if (!(port[PORT_W-1:0] == arrival_port && class_index[CLASS_W-1:0] >= arrival_class))
+          port_offer[port*DW+:DW] = port_offer[port*DW+:DW]
+              + {{(DW - OFFER_W) {1'b0}}, queue_offer[queue*OFFER_W+:OFFER_W]};
+        prior = {MARK_W{1'b0}};
+        for (lower = 0; lower < class_index; lower = lower + 1) begin
+          prior = prior + {{(MARK_W - TAKEN_W) {1'b0}}, port_gain[(port*CLASSES+lower)*TAKEN_W+:TAKEN_W]};
+        end
+        port_rest[queue*MARK_W+:MARK_W] = {{(MARK_W - DW) {deficit[DW-1]}}, deficit} - prior;
+        port_mark[queue*MARK_W+:MARK_W] = {{(MARK_W - DW) {deficit[DW-1]}}, deficit} - prior
+            + $signed({{(MARK_W - SUM_W) {1'b0}}, base_in[queue*SUM_W+:SUM_W]});
+      end
+    end
+  end
+
   reg [CLASSES*MARK_W-1:0] mark;
+  reg [CLASSES*MARK_W-1:0] class_rest;
   reg [            DW-1:0] offer_total;
 
   always @* begin : class_marks
+    integer port;
     integer class_index;
-    integer lower;
-    reg signed [MARK_W-1:0] sum;
+    reg [QUEUE_W-1:0] queue;
 
+    mark = {CLASSES * MARK_W{1'b0}};
+    class_rest = {CLASSES * MARK_W{1'b0}};
     offer_total = {DW{1'b0}};
-    for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
-      offer_total = offer_total + {{(DW - OFFER_W) {1'b0}}, offer[class_index*OFFER_W+:OFFER_W]};
-      sum = {{(MARK_W - DW) {deficit[DW-1]}}, deficit} +
-          $signed({{(MARK_W - SUM_W) {1'b0}}, class_base[class_index*SUM_W+:SUM_W]});
-      for (lower = 0; lower < class_index; lower = lower + 1) begin
-        sum = sum + $signed({{(MARK_W - SUM_W) {1'b0}}, gain_base[lower*SUM_W+:SUM_W]}) -
-            $signed({{(MARK_W - SUM_W) {1'b0}}, gain_end[lower*SUM_W+:SUM_W]});
+    for (port = 0; port < PORTS; port = port + 1) begin
+      offer_total = offer_total | (port_offer[port*DW+:DW] & {DW{port_best[port]}});
+      for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
+        queue = {port[PORT_W-1:0], class_index[CLASS_W-1:0]};
+        mark[class_index*MARK_W+:MARK_W] = mark[class_index*MARK_W+:MARK_W]
+            | (port_mark[queue*MARK_W+:MARK_W] & {MARK_W{port_best[port]}});
+        class_rest[class_index*MARK_W+:MARK_W] = class_rest[class_index*MARK_W+:MARK_W]
+            | (port_rest[queue*MARK_W+:MARK_W] & {MARK_W{port_best[port]}});
       end
-      mark[class_index*MARK_W+:MARK_W] = sum;
     end
   end
 
@@ -337,7 +385,7 @@ module sbm_admit_step #(
       left = class_left[class_index*SUM_W+:SUM_W];
       limit = class_limit[class_index*LIMIT_W+:LIMIT_W];
       mark_class = mark[class_index*MARK_W+:MARK_W];
-      rest = mark_class - $signed({{(MARK_W - SUM_W) {1'b0}}, base});
+      rest = class_rest[class_index*MARK_W+:MARK_W];
       if (rest < $signed({{(MARK_W - OFFER_W) {1'b0}}, offer[class_index*OFFER_W+:OFFER_W]}))
         target = rest[DW-1:0];
       else target = {{(DW - OFFER_W) {1'b0}}, offer[class_index*OFFER_W+:OFFER_W]};
@@ -422,17 +470,31 @@ module sbm_admit_step #(
         || ({8'd0, queue_after} <= limit);
   end
 
+  // spent cells, with the surplus left for the next arrival to add
+  always @* begin : spent_carry
+    spent_out   = spent_in - surplus_in;
+    surplus_out = {DW{1'b0}};
+    if (claimed) begin
+      spent_out   = spent_in - surplus_in + visible;
+      surplus_out = surplus;
+    end else if (admitted) spent_out = spent_in - surplus_in + need;
+  end
+
   // verdict and the changes left for the next arrival
   always @* begin : decide
     integer class_index;
+    integer port;
     reg [QUEUE_W-1:0] queue;
     reg [DW-1:0] cells;
     reg enough;
 
     queue = {QUEUE_W{1'b0}};
     cells = {DW{1'b0}};
-    spent_out = spent_in;
-    port_change_out = port_change_in;
+    for (port = 0; port < PORTS; port = port + 1) begin
+      port_change_out[port*DW+:DW] = port_change_in[port*DW+:DW]
+          - (victim_in[port] ? surplus_in : {DW{1'b0}});
+    end
+    victim_out = {PORTS{1'b0}};
     elig_out = elig_in;
     room_out = room_in;
     least_out = least_in;
@@ -482,13 +544,12 @@ module sbm_admit_step #(
       limit_out[arrival_queue*LIMIT_W+:LIMIT_W] =
           $signed({{(LIMIT_W - SUM_W) {1'b0}}, base_in[arrival_queue*SUM_W+:SUM_W]}) +
           {{(LIMIT_W - DW) {least_out[arrival_queue*DW+DW-1]}}, least_out[arrival_queue*DW+:DW]};
-      port_change_out[arrival_port*DW+:DW] = port_change_in[arrival_port*DW+:DW] + need;
-      if (!claimed) spent_out = spent_in + need;
+      port_change_out[arrival_port*DW+:DW] = port_change_out[arrival_port*DW+:DW] + need;
     end
 
     if (claimed) begin
-      spent_out = spent_in + visible - surplus;
-      port_change_out[victim_port*DW+:DW] = port_change_out[victim_port*DW+:DW] - deficit - surplus;
+      port_change_out[victim_port*DW+:DW] = port_change_out[victim_port*DW+:DW] - deficit;
+      victim_out = port_best;
       for (class_index = CLASSES - 1; class_index >= 0; class_index = class_index - 1) begin
         queue = {victim_port, class_index[CLASS_W-1:0]};
         cells = class_taken[class_index*DW+:DW];
