@@ -254,18 +254,42 @@ a write is used from decision cycle ``w + 2``.
 The loop first applies the starts of the cycle to the lengths, the eligible
 counts and the windows, then runs four ``sbm_admit_step`` instances in
 series, each on the state left by the one before. Before the first step it
-forms the window sums from the top with a four-level adder tree, saturated
-copies of the counts for the narrow compares, and each arrival's free budget
-and port lengths relative to the cycle's first state. A step computes the
-offers and whole-packet gains of every class of every port before the victim
-is known, picks the victim port from pairwise port leads and the changes
-made earlier in the cycle (ties to the lower index), picks the classes of
-the victim port, and stops each class at the first window entry that covers
-its offer or the rest of the deficit. The running total at that entry less
-the deficit is the surplus of the class that finishes the claim. An offer
-does not depend on the claims outstanding on the queue. The beyond cells that
-the four arrivals take from each queue are summed after the steps, from the
-claims' own outputs, so no step waits for them. In the
+forms the window sums from the top with a four-level adder tree, the same
+sums raised by one packet (72 cells), saturated copies of the counts for the
+narrow compares, and each arrival's free budget and port lengths relative to
+the cycle's first state.
+
+Besides the lengths and counts, each queue carries three values from step to
+step, so that no window sum is formed per entry inside the chain.
+
+=========== ======================================================================
+Value       Meaning
+=========== ======================================================================
+live        Window entries not yet named in the cycle, one bit an entry.
+top         The queue's base (the window cells named so far) plus 72, taken
+            from the raised sums at the stop entry.
+limit       The base plus the offer base ``least``, which a claim of whole
+            packets leaves unchanged. Admissions and beyond-window cells move it.
+=========== ======================================================================
+
+A step stops each queue's offer at the first live entry whose window sum
+reaches the top or the limit (every live entry when the limit is at or below
+the base), which gives the queue's whole-packet end without an adder. It
+then forms, for every port and in parallel with the victim search, the gains
+of the allowed classes, each class's rest (the deficit less the gains below)
+and mark (the rest plus the class's base), and the port's offer total. The
+victim port is picked from pairwise port leads and the changes made earlier
+in the cycle (ties to the lower index), and its marks, rests and offer total
+are selected one-hot. Each class stops at the first live entry that covers
+its offer or whose window sum reaches its mark, and the sum at that entry
+less the mark is the surplus of the class that finishes the claim. A step
+hands its surplus and victim port to the next step apart from its spent
+cells and port changes, and the next step adds the surplus as the last term
+of its free budget and port leads. The loop adds the last step's surplus to
+the state after the cycle. An offer does not depend on the claims
+outstanding on the queue. The beyond cells that the four arrivals take from
+each queue are summed after the steps, from the claims' own outputs, so no
+step waits for them. In the
 threshold build the step compares full-width counts against the Dynamic
 Threshold and the windows, regions and claims are constant zero.
 

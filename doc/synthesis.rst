@@ -337,17 +337,18 @@ file named before them in the same row.
 ============================ =================================================================
 Path                         Logic, from start to end
 ============================ =================================================================
-``admit``, port lengths      Window sums of each queue (``sbm_admit_loop.v`` 81-103) and the
-                             window ends after the starts (111-138), then the four steps in a
-                             chain (``g_step``, 220-335). Each step (``sbm_admit_step.v``)
-                             computes the queue offers (117-169), the victim port (174-205),
-                             the class selection (219-263), the class covers (300-377) and
-                             the verdict with the changes for the next step (401-489). The
-                             port lengths after the cycle are added last
-                             (``sbm_admit_loop.v`` 373-381).
-``admit``, free budget       The same chain to the spent cells of the last step
-                             (``sbm_admit_loop.v`` 353-355), then ``free_next``
-                             (``sbm_admit.v`` 442-449).
+``admit``, port lengths      Window sums of each queue (``sbm_admit_loop.v`` 85-108), their
+                             raised copies (112-117) and the window ends after the starts
+                             (124-160), then the four steps in a chain (``g_step``, 244-372).
+                             Each step (``sbm_admit_step.v``) computes the queue stops and
+                             ends (128-177), the victim port (181-213), the class selection
+                             (227-273), the port gains, marks and offer totals (278-345), the
+                             class covers (361-451) and the verdict with the changes for the
+                             next step (474-577). The port lengths after the cycle are added
+                             last (``sbm_admit_loop.v`` 380-431).
+``admit``, free budget       The same chain to the spent cells and surplus of the last step
+                             (``sbm_admit_loop.v`` 390-391), then ``free_next``
+                             (``sbm_admit.v`` 441-448).
 ``occupancy``, tracked sum   ``commit_queue_reg`` (``sbm_occupancy.v`` 133) is compared with
                              the queue (350), the pushed cells are summed (353), the full-list
                              test selects the fallen total (378-383) and ``track_sum_next``
@@ -426,14 +427,13 @@ those of the present run, and levels those of the path table above.
    The path enters at the window cell counts of ``occupancy`` and runs through
    the four decisions of a cycle, which are chained, to the queue and port
    lengths that ``admit`` returns to ``occupancy`` and to ``free_reg``, in 252
-   to 265 levels. It needs the carry-select loop of the architecture, in which
-   each arrival is decided for every outcome of the earlier arrivals of its
-   cycle, including earlier admissions to its own queue, and one of the
-   results is selected at the end. Its corrections from two cycles back need
-   one more bit (``SBM_DELTA_W`` 13). This loop is not built. In the block the
-   loop's outputs go on through the window update of ``occupancy`` (the
-   paths from the pop counts below), so the whole path is longer than either
-   unit shows.
+   to 265 levels. The specification chains the four decisions in one cycle,
+   each on the state left by the one before, so the chain cannot be
+   pipelined without changing the verdicts at the ports. The restructured
+   steps below shorten it (-9,477 ps in the unit), and it still misses the
+   clock. In the block the loop's outputs go on through the window update of
+   ``occupancy`` (the paths from the pop counts below), so the whole path is
+   longer than either unit shows.
 
 ``occupancy``, tracked lists (-673 ps) and named batches (-524 ps)
    A commit's queue number is compared with every queue, and the matching
@@ -488,27 +488,98 @@ The decision loop alone
 ``make synth-loop`` synthesizes the decision loop alone at full size, inside a
 wrapper (``syn/sbm_admit_loop_timed.v``) that registers every input and
 output, with the constraints of ``syn/loop.sdc``. The loop is then timed from
-register to register, without the port budgets of the ``admit`` unit. It was
-last run after offers stopped depending on outstanding beyond-window claims,
-and the loop before that change was run again with the same settings for
-comparison. The tables above come from an earlier full run, before the
+register to register, without the port budgets of the ``admit`` unit. The
+table gives one run of ``make synth-loop`` with ``SYNTH_THREADS=2`` on each
+of three loops: the chained loop before the restructure, the loop with window
+stops by compares alone, and the present loop with per-port marks and the
+late surplus as well (see Restructured steps).
+
+====================== ========================== ========================== ==========================
+Figure                 Before                     Stops by compares          Present loop
+====================== ========================== ========================== ==========================
+Worst setup slack      -9,737 ps, 272 levels      -9,883 ps, 238 levels      -8,584 ps, 233 levels
+Total negative slack   -32,929,240 ps             -34,165,052 ps             -29,688,144 ps
+Layout estimate        clock missed by 8,184 ps   clock missed by 7,412 ps   clock missed by 7,088 ps
+Cells                  705,340                    559,350                    575,024
+Area                   82,804 um2                 65,635 um2                 66,743 um2
+====================== ========================== ========================== ==========================
+
+Each loop has 14,014 registers, those of the wrapper. The worst path of the
+present loop runs from the window cell counts (``in_reg[7126]``) through the
+window sums and the four steps to a queue length after the cycle
+(``out_reg[220]``). The first change took 34 levels and a fifth of the area
+out of the loop, but its worst slack was 146 ps below the loop before. The
+synthesis tool reports the clock as out of reach (FLOW-042) and then aims at
+what is in reach, so the slack of a loop that misses by far moves with small
+changes of the netlist. The layout estimate and the levels fell with each
 change.
 
+Earlier, a version that summed the beyond cells of a queue from step to step,
+inside the chain of the four steps, missed by 541 ps more than the loop before
+offers stopped depending on outstanding claims (-10,612 ps against
+-10,071 ps). Summing them after the steps, from the claims' own outputs, is
+kept.
+
+Restructured steps
+------------------
+
+Two changes to the steps shortened the chain, each exact on every decision
+(the decision-path testbenches compare every verdict, claim and state change
+with the reference model).
+
+* Window stops by compares. A queue's offer stops at the first live window
+  entry whose sum reaches the queue's top (base plus 72) or limit (base plus
+  ``least``), both carried from step to step and unchanged by a claim of
+  whole packets. The class covers stop at the first entry whose sum reaches
+  the class's mark, one sum of the deficit, the class's base and the ends
+  and bases of the allowed classes below. This removed the two sums of every
+  window entry of every queue in every step (40 % of the gates of the loop
+  by the synthesis tool's count).
+* Per-port marks and a late surplus. The gains, rests, marks and offer
+  totals are formed for every port while the victim port is searched, and
+  the victim's are selected one-hot afterwards, so the victim search no
+  longer precedes the class sums. A step passes its surplus and victim port
+  to the next step apart from its spent cells and port changes, and the next
+  step adds the surplus as the last term of its free budget and its port
+  leads.
+
+Everything in ``admit`` that is not on the chain meets the clock. The table
+gives the worst slack by register or port group from one run of
+``make synth-unit-admit`` with ``SYNTH_THREADS=2`` on the restructured RTL
+(``build/synth/admit/endpoints.rpt``).
+
+=============================================== =========== =================================
+Endpoints                                       Worst slack Source of the worst path
+                                                (ps)
+=============================================== =========== =================================
+``free_reg``, ``dec_*``, ``decided_*``          -9,477 to   the decision chain, from the
+(5,026 endpoints, all failing)                  -7,382      ports of ``occupancy``
+``pre_hold_reg`` (held-back reservations)       448         ``occ_resv_own``, 64-way pick
+``report_reg``, ``credit_pipe_reg``             1,255       eviction reports, dequeue credits
+``desc_*_reg``, ``s_desc_ready``                1,675       descriptor ports
+Verdict and claim record registers, ``adm_*``   1,682       decision registers
+=============================================== =========== =================================
+
+The paths from register to register inside the unit have 448 ps to spare,
+from a port to a port or register the chain sets the slack. The ``decided_*``
+registers hold results of the chain (victim port, named packets, the first
+cells read with the victim port and the named offset), so they end on it.
+
 ====================== ============================== ==============================
-Figure                 Present loop                   Loop before the change
+Figure                 ``admit`` before               ``admit`` restructured
 ====================== ============================== ==============================
-Worst setup slack      -9,737 ps, ``in_reg[213]``     -10,071 ps, ``in_reg[6547]``
-                       to ``out_reg[2224]``,          to ``out_reg[2260]``,
-                       272 levels                     242 levels
-Total negative slack   -32,929,240 ps                 -33,167,906 ps
-Layout estimate        clock missed by 8,184 ps       clock missed by 8,317 ps
-Cells                  705,340, of which 14,014       603,445, of which 13,950
-                       are registers                  are registers
-Area                   82,804 um2                     69,095 um2
+Worst setup slack      -11,491 ps, 252 to 265 levels  -9,477 ps, 239 levels
+                                                      (``occ_window_cells`` to
+                                                      ``free_reg``)
+Total negative slack   -44,994,358 ps                 -37,720,368 ps
+Failing endpoints      4,897                          5,026
+Layout estimate        clock missed by 10,038 ps      clock missed by 7,873 ps
+Cells                  710,304, of which 3,467 are    630,144, of which 3,467 are
+                       registers                      registers
+Area                   80,160 um2                     71,460 um2
+Peak memory            4,198 MB                       3,551 MB
 ====================== ============================== ==============================
 
-A version that summed the beyond cells of a queue from step to step, inside
-the chain of the four steps, missed by 541 ps more than the loop before the
-change (-10,612 ps, 263 levels). Summing them after the steps, from the
-claims' own outputs, gave the figures above. The area of the present loop is
-20 % above the earlier one, which was not examined further.
+The first column is the ``make synth`` run of the tables above, the second
+one run of ``make synth-unit-admit`` with the same settings.
+
