@@ -64,6 +64,7 @@ module sbm_pushout #(
   localparam CLASSES = `SBM_CLASSES;
   localparam QUEUES = `SBM_QUEUES;
   localparam LANES = `SBM_PIPES;
+  localparam PORTS = `SBM_PORTS;
   localparam NAMED_W = `SBM_NAMED_W;
   localparam BEYOND_W = `SBM_BEYOND_W;
   localparam HOLD = `SBM_WALK_HOLD;
@@ -89,7 +90,11 @@ module sbm_pushout #(
   localparam WINDOW = `SBM_CLAIM_WINDOW;
   localparam WINDOW_W = `SBM_CLAIM_WINDOW_W;
   localparam POP_W = WINDOW_W + 1;
-  localparam WAIT_W = $clog2(WINDOW * CLASSES + 1);
+  // Counts of waiting classes stop at one above the lanes, which is as far as
+  // a budget of free lanes can tell them apart.
+  localparam WAIT_W = $clog2(`SBM_PIPES + 2);
+  localparam [WAIT_W-1:0] WAIT_CAP = `SBM_PIPES + 1;
+  localparam COUNT_W = $clog2(CLASSES + 1);
 
   localparam LANE_W = `SBM_PIPE_W;
   localparam CLASS_ID_W = `SBM_CLASS_W;
@@ -182,25 +187,80 @@ module sbm_pushout #(
   wire [CLAIM_COUNT_W-1:0] free_entries = CLAIM_DEPTH[CLAIM_COUNT_W-1:0] - count_reg;
   assign po_claim_afull = (free_entries < CLAIM_AFULL_FREE[CLAIM_COUNT_W-1:0]);
 
-  // window of the oldest records
-  reg [WINDOW*ENTRY_W-1:0] window_entry;
-  reg [WINDOW*CLASSES-1:0] window_wanted;
+  // The window of the oldest records is registered. It is loaded from the
+  // records that follow the new head, or from the pushes of the same cycle
+  // where those records arrive only now.
+  localparam AHEAD = 2 * WINDOW;
+
+  reg [WINDOW*ENTRY_W-1:0] window_entry_reg;
+  reg [WINDOW*CLASSES-1:0] window_wanted_reg;
   reg [WINDOW-1:0] window_valid;
+  reg [AHEAD*ENTRY_W-1:0] ahead_entry;
+  reg [AHEAD*CLASSES-1:0] ahead_wanted;
+  reg [WINDOW*ENTRY_W-1:0] window_entry_next;
+  reg [WINDOW*CLASSES-1:0] window_wanted_next;
+  // the port of each window record, also one-hot for the credit reads
+  reg [WINDOW*PORTS-1:0] window_port_reg;
+  reg [WINDOW*PORTS-1:0] window_port_next;
+  reg [CLAIM_COUNT_W-1:0] push_position;
+
+  wire [WINDOW*ENTRY_W-1:0] window_entry = window_entry_reg;
+  wire [WINDOW*CLASSES-1:0] window_wanted = window_wanted_reg;
 
   always @* begin
-    window_entry  = {(WINDOW * ENTRY_W) {1'b0}};
-    window_wanted = {(WINDOW * CLASSES) {1'b0}};
     for (k = 0; k < WINDOW; k = k + 1) begin
       window_valid[k] = (count_reg > k[CLAIM_COUNT_W-1:0]);
+    end
+
+    // records held now, at their place behind the head
+    ahead_entry[0+:WINDOW*ENTRY_W] = window_entry_reg;
+    ahead_wanted[0+:WINDOW*CLASSES] = window_wanted_reg;
+    ahead_entry[WINDOW*ENTRY_W+:WINDOW*ENTRY_W] = {(WINDOW * ENTRY_W) {1'b0}};
+    ahead_wanted[WINDOW*CLASSES+:WINDOW*CLASSES] = {(WINDOW * CLASSES) {1'b0}};
+    for (k = WINDOW; k < AHEAD; k = k + 1) begin
       for (j = 0; j < CLAIM_DEPTH; j = j + 1) begin
         if (head_select_reg[(j+CLAIM_DEPTH-k)%CLAIM_DEPTH]) begin
-          window_entry[k*ENTRY_W+:ENTRY_W] = window_entry[k*ENTRY_W+:ENTRY_W] |
+          ahead_entry[k*ENTRY_W+:ENTRY_W] = ahead_entry[k*ENTRY_W+:ENTRY_W] |
               entry_reg[j*ENTRY_W+:ENTRY_W];
-          window_wanted[k*CLASSES+:CLASSES] = window_wanted[k*CLASSES+:CLASSES] |
+          ahead_wanted[k*CLASSES+:CLASSES] = ahead_wanted[k*CLASSES+:CLASSES] |
               wanted_reg[j*CLASSES+:CLASSES];
         end
       end
     end
+
+    // records pushed in this cycle
+    push_position = count_reg;
+    for (i = 0; i < PIPES; i = i + 1) begin
+      for (k = 0; k < AHEAD; k = k + 1) begin
+        if (adm_claim_valid[i] && push_position == k[CLAIM_COUNT_W-1:0]) begin
+          ahead_entry[k*ENTRY_W+:ENTRY_W]  = push_entry[i*ENTRY_W+:ENTRY_W];
+          ahead_wanted[k*CLASSES+:CLASSES] = push_wanted[i*CLASSES+:CLASSES];
+        end
+      end
+      push_position = push_position + {{(CLAIM_COUNT_W - 1) {1'b0}}, adm_claim_valid[i]};
+    end
+
+    // shifted by the records that leave
+    window_entry_next  = {(WINDOW * ENTRY_W) {1'b0}};
+    window_wanted_next = {(WINDOW * CLASSES) {1'b0}};
+    window_port_next   = {(WINDOW * PORTS) {1'b0}};
+    for (j = 0; j <= WINDOW; j = j + 1) begin
+      if (pop_count == j[POP_W-1:0]) begin
+        window_entry_next  = ahead_entry[j*ENTRY_W+:WINDOW*ENTRY_W];
+        window_wanted_next = ahead_wanted[j*CLASSES+:WINDOW*CLASSES];
+        for (k = 0; k < WINDOW; k = k + 1) begin
+          window_port_next[k*PORTS+:PORTS] = {{(PORTS - 1) {1'b0}}, 1'b1} <<
+              ahead_entry[(j+k)*ENTRY_W+:PW];
+        end
+      end
+    end
+  end
+
+  // records are read only below the count
+  always @(posedge clk) begin
+    window_entry_reg  <= window_entry_next;
+    window_wanted_reg <= window_wanted_next;
+    window_port_reg   <= window_port_next;
   end
 
   genvar g;
@@ -282,97 +342,183 @@ module sbm_pushout #(
   // an older class needs once its queue is released, which the eviction
   // deadline relies on. Picks are ranked from that offset, so the records
   // choose side by side.
+  function [COUNT_W-1:0] class_count;
+    input [CLASSES-1:0] classes;
+    integer bit_index;
+    begin
+      class_count = {COUNT_W{1'b0}};
+      for (bit_index = 0; bit_index < CLASSES; bit_index = bit_index + 1)
+      class_count = class_count + {{(COUNT_W - 1) {1'b0}}, classes[bit_index]};
+    end
+  endfunction
+
   reg [WINDOW*CLASSES-1:0] pick;
-  reg [WINDOW*CLASSES*WAIT_W-1:0] pick_rank;
+  reg [WINDOW*CLASSES*WAIT_W-1:0] pick_below;
+  reg [WINDOW*WAIT_W-1:0] waiting_before;
+  reg [WINDOW*WAIT_W-1:0] waiting_through;
   reg [WAIT_W-1:0] waiting_ahead;
   reg [WAIT_W-1:0] budget;
-  reg [WAIT_W-1:0] ready_below;
+  reg [COUNT_W-1:0] ready_below;
+  reg [CLASSES-1:0] ready;
+  reg [COUNT_W:0] waiting_sum;
 
   always @* begin
     waiting_ahead = {WAIT_W{1'b0}};
     for (k = 0; k < WINDOW; k = k + 1) begin
+      ready = pending[k*CLASSES+:CLASSES] & ~blocked[k*CLASSES+:CLASSES];
       budget = (free_count > waiting_ahead) ? free_count - waiting_ahead : {WAIT_W{1'b0}};
-      ready_below = {WAIT_W{1'b0}};
+      waiting_before[k*WAIT_W+:WAIT_W] = waiting_ahead;
       for (c = 0; c < CLASSES; c = c + 1) begin
-        pick[k*CLASSES+c] = pending[k*CLASSES+c] && !blocked[k*CLASSES+c] && (ready_below < budget);
-        pick_rank[(k*CLASSES+c)*WAIT_W+:WAIT_W] = waiting_ahead + ready_below;
-        ready_below = ready_below +
-            {{(WAIT_W - 1) {1'b0}}, pending[k*CLASSES+c] && !blocked[k*CLASSES+c]};
+        ready_below = class_count(ready & ~({CLASSES{1'b1}} << c));
+        pick[k*CLASSES+c] = ready[c] && (ready_below < {{(COUNT_W - WAIT_W) {1'b0}}, budget});
+        pick_below[(k*CLASSES+c)*WAIT_W+:WAIT_W] = ready_below[WAIT_W-1:0];
       end
+      waiting_sum = {{(COUNT_W + 1 - WAIT_W) {1'b0}}, waiting_ahead} +
+          {1'b0, class_count(pending[k*CLASSES+:CLASSES])};
+      waiting_ahead = (waiting_sum > {{(COUNT_W + 1 - WAIT_W) {1'b0}}, WAIT_CAP}) ? WAIT_CAP :
+          waiting_sum[WAIT_W-1:0];
+      waiting_through[k*WAIT_W+:WAIT_W] = waiting_ahead;
+    end
+  end
+
+  // Straddler credit of each queue, taken off the beyond cells of its next
+  // walks in decision order. Every window class reads its queue's credit
+  // before the pick, so a lane only selects the result.
+  reg [QUEUES*BEYOND_W-1:0] carry_reg;
+  reg [WINDOW*CLASSES*BEYOND_W-1:0] class_used;
+  reg [WINDOW*CLASSES*BEYOND_W-1:0] class_beyond;
+  reg [WINDOW*CLASSES-1:0] class_void;
+
+  always @* begin : class_credit
+    integer port;
+    reg [BEYOND_W-1:0] beyond;
+    reg [BEYOND_W-1:0] carry;
+    reg [BEYOND_W-1:0] used;
+    for (k = 0; k < WINDOW; k = k + 1) begin
       for (c = 0; c < CLASSES; c = c + 1) begin
-        waiting_ahead = waiting_ahead + {{(WAIT_W - 1) {1'b0}}, pending[k*CLASSES+c]};
+        beyond = window_entry[k*ENTRY_W+PW+c*CLASS_W+BEYOND_LSB+:BEYOND_W];
+        carry  = {BEYOND_W{1'b0}};
+        for (port = 0; port < PORTS; port = port + 1) begin
+          if (window_port_reg[k*PORTS+port])
+            carry = carry | carry_reg[(port*CLASSES+c)*BEYOND_W+:BEYOND_W];
+        end
+        used = (carry < beyond) ? carry : beyond;
+        class_used[(k*CLASSES+c)*BEYOND_W+:BEYOND_W] = used;
+        class_beyond[(k*CLASSES+c)*BEYOND_W+:BEYOND_W] = beyond - used;
+        class_void[k*CLASSES+c] = (beyond == used) &&
+            (window_entry[k*ENTRY_W+PW+c*CLASS_W+NAMED_LSB+:NAMED_W] == {NAMED_W{1'b0}});
       end
     end
   end
 
-  // each free lane takes the pick of its rank
-  reg [LANES-1:0] issue_lane;
-  reg [LANES*WINDOW_W-1:0] issue_record;
-  reg [LANES*CLASS_ID_W-1:0] issue_class;
+  // Picks are sorted by rank first, matched within the record against the
+  // rank less the classes waiting ahead, and each free lane then takes the
+  // rank it holds. The lane ranks come from registers and select last.
+  reg [LANES*WINDOW*CLASSES-1:0] rank_pick;
+  reg [LANES-1:0] rank_valid;
+  reg [LANES-1:0] rank_walk;
+  reg [LANES*WINDOW_W-1:0] rank_record;
+  reg [LANES*CLASS_ID_W-1:0] rank_class;
+  reg [LANES*PW-1:0] rank_port;
+  reg [LANES*CLASS_W-1:0] rank_fields;
+  reg [LANES*BEYOND_W-1:0] rank_beyond;
+  reg [LANES-1:0] rank_void;
+  reg [WAIT_W-1:0] rank_in_record;
 
   always @* begin
-    issue_lane   = {LANES{1'b0}};
-    issue_record = {(LANES * WINDOW_W) {1'b0}};
-    issue_class  = {(LANES * CLASS_ID_W) {1'b0}};
+    rank_valid  = {LANES{1'b0}};
+    rank_record = {(LANES * WINDOW_W) {1'b0}};
+    rank_class  = {(LANES * CLASS_ID_W) {1'b0}};
+    rank_port   = {(LANES * PW) {1'b0}};
+    rank_fields = {(LANES * CLASS_W) {1'b0}};
+    rank_beyond = {(LANES * BEYOND_W) {1'b0}};
+    rank_void   = {LANES{1'b0}};
     for (i = 0; i < LANES; i = i + 1) begin
       for (k = 0; k < WINDOW; k = k + 1) begin
+        rank_in_record = i[WAIT_W-1:0] - waiting_before[k*WAIT_W+:WAIT_W];
         for (c = 0; c < CLASSES; c = c + 1) begin
-          if (!lane_used[i] && pick[k*CLASSES+c] &&
-              (pick_rank[(k*CLASSES+c)*WAIT_W+:WAIT_W] == lane_rank[i*WAIT_W+:WAIT_W])) begin
-            issue_lane[i] = 1'b1;
-            issue_record[i*WINDOW_W+:WINDOW_W] = issue_record[i*WINDOW_W+:WINDOW_W] |
-                k[WINDOW_W-1:0];
-            issue_class[i*CLASS_ID_W+:CLASS_ID_W] = issue_class[i*CLASS_ID_W+:CLASS_ID_W] |
+          rank_pick[(i*WINDOW+k)*CLASSES+c] = pick[k*CLASSES+c] &&
+              (pick_below[(k*CLASSES+c)*WAIT_W+:WAIT_W] == rank_in_record);
+        end
+      end
+      rank_walk[i] = |(rank_pick[i*WINDOW*CLASSES+:WINDOW*CLASSES] & ~class_void);
+
+      // one-hot selects of the picked class
+      for (k = 0; k < WINDOW; k = k + 1) begin
+        for (c = 0; c < CLASSES; c = c + 1) begin
+          if (rank_pick[(i*WINDOW+k)*CLASSES+c]) begin
+            rank_valid[i] = 1'b1;
+            rank_record[i*WINDOW_W+:WINDOW_W] = rank_record[i*WINDOW_W+:WINDOW_W] | k[WINDOW_W-1:0];
+            rank_class[i*CLASS_ID_W+:CLASS_ID_W] = rank_class[i*CLASS_ID_W+:CLASS_ID_W] |
                 c[CLASS_ID_W-1:0];
+            rank_port[i*PW+:PW] = rank_port[i*PW+:PW] | window_entry[k*ENTRY_W+:PW];
+            rank_fields[i*CLASS_W+:CLASS_W] = rank_fields[i*CLASS_W+:CLASS_W] |
+                window_entry[k*ENTRY_W+PW+c*CLASS_W+:CLASS_W];
+            rank_beyond[i*BEYOND_W+:BEYOND_W] = rank_beyond[i*BEYOND_W+:BEYOND_W] |
+                class_beyond[(k*CLASSES+c)*BEYOND_W+:BEYOND_W];
+            rank_void[i] = rank_void[i] | class_void[k*CLASSES+c];
           end
         end
       end
     end
   end
 
-  wire [LANES*PW-1:0] issue_port;
-  wire [LANES*CLASS_W-1:0] issue_fields;
-
-  generate
-    for (g = 0; g < LANES; g = g + 1) begin : g_issue
-      wire [ENTRY_W-1:0] entry = window_entry[issue_record[g*WINDOW_W+:WINDOW_W]*ENTRY_W+:ENTRY_W];
-
-      assign issue_port[g*PW+:PW] = entry[PW-1:0];
-      assign issue_fields[g*CLASS_W+:CLASS_W] =
-          entry[PW+issue_class[g*CLASS_ID_W+:CLASS_ID_W]*CLASS_W+:CLASS_W];
-    end
-  endgenerate
-
-  // Straddler credit of each queue, taken off the beyond cells of its next
-  // walks in decision order. A walk left with nothing to do takes no command.
-  reg [QUEUES*BEYOND_W-1:0] carry_reg;
-  reg [QUEUES*BEYOND_W-1:0] carry_next;
+  // each free lane takes the pick of its rank
+  reg [LANES-1:0] issue_lane;
+  reg [LANES-1:0] issue_walk;
+  reg [LANES*CLASS_ID_W-1:0] issue_class;
+  reg [LANES*PW-1:0] issue_port;
+  reg [LANES*CLASS_W-1:0] issue_fields;
   reg [LANES*BEYOND_W-1:0] issue_beyond;
+  // the record and void flag of each issue are read by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [LANES*WINDOW_W-1:0] issue_record;
   reg [LANES-1:0] issue_void;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [LANE_W-1:0] rank;
+
+  always @* begin
+    for (i = 0; i < LANES; i = i + 1) begin
+      rank = lane_rank[i*WAIT_W+:LANE_W];
+      issue_lane[i] = !lane_used[i] && rank_valid[rank];
+      issue_walk[i] = !lane_used[i] && rank_walk[rank];
+      issue_void[i] = !lane_used[i] && rank_valid[rank] && rank_void[rank];
+      issue_record[i*WINDOW_W+:WINDOW_W] = lane_used[i] ? {WINDOW_W{1'b0}} :
+          rank_record[rank*WINDOW_W+:WINDOW_W];
+      issue_class[i*CLASS_ID_W+:CLASS_ID_W] = lane_used[i] ? {CLASS_ID_W{1'b0}} :
+          rank_class[rank*CLASS_ID_W+:CLASS_ID_W];
+      issue_port[i*PW+:PW] = lane_used[i] ? {PW{1'b0}} : rank_port[rank*PW+:PW];
+      issue_fields[i*CLASS_W+:CLASS_W] = lane_used[i] ? {CLASS_W{1'b0}} :
+          rank_fields[rank*CLASS_W+:CLASS_W];
+      issue_beyond[i*BEYOND_W+:BEYOND_W] = lane_used[i] ? {BEYOND_W{1'b0}} :
+          rank_beyond[rank*BEYOND_W+:BEYOND_W];
+    end
+  end
+
+  // A queue is picked at most once a cycle, so its credit drops by the used
+  // cells of the one window class that names it.
+  reg [QUEUES*BEYOND_W-1:0] carry_next;
 
   always @* begin : carry_update
+    integer port;
+    integer queue;
     integer lane;
-    reg [QW-1:0] queue;
-    reg [BEYOND_W-1:0] beyond;
-    reg [BEYOND_W-1:0] carry;
+    reg [BEYOND_W-1:0] credit;
     reg [BEYOND_W-1:0] used;
-
-    carry_next = carry_reg;
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      queue = {issue_port[lane*PW+:PW], issue_class[lane*CLASS_ID_W+:CLASS_ID_W]};
-      beyond = issue_fields[lane*CLASS_W+BEYOND_LSB+:BEYOND_W];
-      carry = carry_reg[queue*BEYOND_W+:BEYOND_W];
-      used = (carry < beyond) ? carry : beyond;
-      issue_beyond[lane*BEYOND_W+:BEYOND_W] = beyond - used;
-      issue_void[lane] = issue_lane[lane] && (beyond == used) &&
-          (issue_fields[lane*CLASS_W+NAMED_LSB+:NAMED_W] == {NAMED_W{1'b0}});
-      if (issue_lane[lane]) carry_next[queue*BEYOND_W+:BEYOND_W] = carry - used;
-    end
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      if (occ_credit_valid[lane]) begin
-        queue = occ_credit_queue[lane*QW+:QW];
-        carry_next[queue*BEYOND_W+:BEYOND_W] = carry_next[queue*BEYOND_W+:BEYOND_W]
-            + occ_credit_cells[lane*SURPLUS_W+:SURPLUS_W];
+    for (port = 0; port < PORTS; port = port + 1) begin
+      for (c = 0; c < CLASSES; c = c + 1) begin
+        queue  = port * CLASSES + c;
+        credit = {BEYOND_W{1'b0}};
+        for (lane = 0; lane < LANES; lane = lane + 1) begin
+          if (occ_credit_valid[lane] && occ_credit_queue[lane*QW+:QW] == queue[QW-1:0])
+            credit = credit + occ_credit_cells[lane*SURPLUS_W+:SURPLUS_W];
+        end
+        used = {BEYOND_W{1'b0}};
+        for (k = 0; k < WINDOW; k = k + 1) begin
+          if (pick[k*CLASSES+c] && window_entry[k*ENTRY_W+:PW] == port[PW-1:0])
+            used = used | class_used[(k*CLASSES+c)*BEYOND_W+:BEYOND_W];
+        end
+        carry_next[queue*BEYOND_W+:BEYOND_W] = carry_reg[queue*BEYOND_W+:BEYOND_W] + credit - used;
       end
     end
   end
@@ -382,9 +528,9 @@ module sbm_pushout #(
     else carry_reg <= carry_next;
   end
 
-  wire [LANES-1:0] issue_walk = issue_lane & ~issue_void;
-
-  // the leading records with every wanted class issued leave together
+  // The leading records with every wanted class issued leave together. A
+  // record is issued whole when none of its classes is held and the classes
+  // waiting up to it fit the free lanes, which needs no pick.
   reg [WINDOW*CLASSES-1:0] served_now;
   reg [WINDOW-1:0] record_done;
   reg [WINDOW*CLASSES-1:0] served_next;
@@ -393,7 +539,8 @@ module sbm_pushout #(
     served_now = served_reg | pick;
     for (k = 0; k < WINDOW; k = k + 1) begin
       record_done[k] = window_valid[k] &&
-          ((pending[k*CLASSES+:CLASSES] & ~pick[k*CLASSES+:CLASSES]) == {CLASSES{1'b0}});
+          ((pending[k*CLASSES+:CLASSES] & blocked[k*CLASSES+:CLASSES]) == {CLASSES{1'b0}}) &&
+          (waiting_through[k*WAIT_W+:WAIT_W] <= free_count);
     end
     pop_count = WINDOW[POP_W-1:0];
     for (k = WINDOW - 1; k >= 0; k = k - 1) begin

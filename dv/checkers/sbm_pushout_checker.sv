@@ -15,6 +15,9 @@ module sbm_pushout_checker #(
     input logic [`SBM_CLAIM_WINDOW_W:0] pop_count,
     input logic [`SBM_CLAIM_DEPTH*ENTRY_W-1:0] entry_reg,
     input logic [`SBM_PIPES*`SBM_CLAIM_WINDOW_W-1:0] issue_record,
+    input logic [`SBM_CLAIM_WINDOW*ENTRY_W-1:0] window_entry_reg,
+    input logic [`SBM_CLAIM_WINDOW*`SBM_CLASSES-1:0] window_wanted_reg,
+    input logic [`SBM_CLAIM_WINDOW*`SBM_PORTS-1:0] window_port_reg,
     input logic po_claim_afull,
     input logic [`SBM_QUEUES-1:0] po_queue_busy,
     input logic [`SBM_PIPES-1:0] po_walk_valid,
@@ -92,6 +95,19 @@ module sbm_pushout_checker #(
   assert property (po_claim_afull == (count_reg > CLAIM_DEPTH - `SBM_CLAIM_AFULL_FREE));
   a_head_select :
   assert property (head_select_reg == CLAIM_DEPTH'(1) << head_reg);
+
+  // The registered window holds the records behind the head. Fields that
+  // admission leaves unknown stay unknown in both copies.
+  for (genvar record = 0; record < `SBM_CLAIM_WINDOW; record++) begin : g_window
+    a_window_record :
+    assert property (count_reg > record |->
+        window_entry_reg[record*ENTRY_W+:ENTRY_W] === record_at(head_reg + PTR_W'(record)) &&
+        window_wanted_reg[record*CLASSES+:CLASSES] ===
+        wanted_of(record_at(head_reg + PTR_W'(record))));
+    a_window_port :
+    assert property (count_reg > record |-> window_port_reg[record*`SBM_PORTS+:`SBM_PORTS] ===
+        `SBM_PORTS'(1) << window_entry_reg[record*ENTRY_W+:PW]);
+  end
 
   // slots of this cycle's pushes
   logic [PTR_W-1:0] push_at[`SBM_PIPES];
