@@ -84,7 +84,7 @@ module sbm_free_cells #(
   reg     [            BANKS-1:0] pop_pending_reg;
   reg     [            BANKS-1:0] pop_stage_valid_reg;
   reg     [    BANKS*LOCAL_W-1:0] pop_stage_local_reg;
-  reg     [    READY_COUNT_W-1:0] ready_count_reg;
+  reg     [    READY_COUNT_W-1:0] ready_count;
   reg     [    READY_COUNT_W-1:0] in_flight_reg;
   reg     [    READY_COUNT_W-1:0] pop_room;
   reg                             pop_enable;
@@ -97,7 +97,7 @@ module sbm_free_cells #(
   integer                         offset;
 
   always @(*) begin
-    pop_room   = READY_DEPTH[READY_COUNT_W-1:0] - ready_count_reg - in_flight_reg;
+    pop_room   = READY_DEPTH[READY_COUNT_W-1:0] - ready_count - in_flight_reg;
     pop_enable = init_done_reg && (pop_room >= POPS_MAX);
     pop_read   = {BANKS{1'b0}};
     for (group = 0; group < GROUPS; group = group + 1) begin
@@ -303,7 +303,7 @@ module sbm_free_cells #(
   // ready buffer, written by at most one bank of each group in a cycle
   reg [CHUNK_W-1:0] ready_chunk_reg[0:READY_DEPTH-1];
   reg [CHUNK_CELLS-1:0] ready_mask_reg[0:READY_DEPTH-1];
-  reg [READY_W-1:0] ready_head_reg;
+  reg [READY_W-1:0] ready_head;
   reg [GROUPS-1:0] group_take;
   reg [CHUNK_W-1:0] group_chunk[0:GROUPS-1];
   reg [CHUNK_CELLS-1:0] group_mask[0:GROUPS-1];
@@ -314,11 +314,27 @@ module sbm_free_cells #(
   reg [READ_PORTS*CHUNK_CELLS-1:0] ready_mask;
   // ready entries taken this cycle, one-hot from none to four
   wire [POPS_MAX:0] pops_taken;
-  reg [READY_W-1:0] ready_head_next;
-  reg [READY_COUNT_W-1:0] ready_count_next;
-  reg [READY_COUNT_W-1:0] ready_count_arrived;
   wire [3:0] cells_granted;
   integer port;
+
+  // The head and count are registered before the pops of the cycle, which
+  // come late from the allocator, and the registered pops are taken off at
+  // the start of the next cycle. The select is written as an AND-OR, because
+  // synthesis turned the priority form into an adder after the select.
+  reg [READY_W-1:0] ready_head_reg;
+  reg [READY_COUNT_W-1:0] ready_count_reg;
+  reg [POPS_MAX:0] pops_taken_reg;
+
+  always @(*) begin
+    ready_head  = {READY_W{1'b0}};
+    ready_count = {READY_COUNT_W{1'b0}};
+    for (port = 0; port <= POPS_MAX; port = port + 1) begin
+      ready_head = ready_head |
+          ({READY_W{pops_taken_reg[port]}} & (ready_head_reg + port[READY_W-1:0]));
+      ready_count = ready_count |
+          ({READY_COUNT_W{pops_taken_reg[port]}} & (ready_count_reg - port[READY_COUNT_W-1:0]));
+    end
+  end
 
   always @(*) begin
     takes_arrived = 3'd0;
@@ -335,27 +351,13 @@ module sbm_free_cells #(
           group_mask[group] = group_mask[group] | take_mask[bank_index*CHUNK_CELLS+:CHUNK_CELLS];
         end
       end
-      group_slot[group] = ready_head_reg + ready_count_reg[READY_W-1:0] + {{(READY_W - 3) {1'b0}}, takes_arrived};
+      group_slot[group] = ready_head + ready_count[READY_W-1:0] + {{(READY_W - 3) {1'b0}}, takes_arrived};
       takes_arrived = takes_arrived + {2'b00, group_take[group]};
     end
-    ready_avail = (ready_count_reg > READ_PORTS) ? READ_PORTS[2:0] : ready_count_reg[2:0];
+    ready_avail = (ready_count > READ_PORTS) ? READ_PORTS[2:0] : ready_count[2:0];
     for (port = 0; port < READ_PORTS; port = port + 1) begin
-      ready_chunk[port*CHUNK_W+:CHUNK_W] = ready_chunk_reg[ready_head_reg+port[READY_W-1:0]];
-      ready_mask[port*CHUNK_CELLS+:CHUNK_CELLS] = ready_mask_reg[ready_head_reg+port[READY_W-1:0]];
-    end
-  end
-
-  // The late one-hot count selects among precomputed sums. The select is written as an AND-OR,
-  // because synthesis turned the priority form back into an adder after the select.
-  always @(*) begin
-    ready_count_arrived = ready_count_reg + {{(READY_COUNT_W - 3) {1'b0}}, takes_arrived};
-    ready_head_next = {READY_W{1'b0}};
-    ready_count_next = {READY_COUNT_W{1'b0}};
-    for (port = 0; port <= POPS_MAX; port = port + 1) begin
-      ready_head_next = ready_head_next |
-          ({READY_W{pops_taken[port]}} & (ready_head_reg + port[READY_W-1:0]));
-      ready_count_next = ready_count_next |
-          ({READY_COUNT_W{pops_taken[port]}} & (ready_count_arrived - port[READY_COUNT_W-1:0]));
+      ready_chunk[port*CHUNK_W+:CHUNK_W] = ready_chunk_reg[ready_head+port[READY_W-1:0]];
+      ready_mask[port*CHUNK_CELLS+:CHUNK_CELLS] = ready_mask_reg[ready_head+port[READY_W-1:0]];
     end
   end
 
@@ -373,10 +375,12 @@ module sbm_free_cells #(
     if (!rst_n) begin
       ready_head_reg  <= {READY_W{1'b0}};
       ready_count_reg <= {READY_COUNT_W{1'b0}};
+      pops_taken_reg  <= {{POPS_MAX{1'b0}}, 1'b1};
       in_flight_reg   <= {READY_COUNT_W{1'b0}};
     end else begin
-      ready_head_reg <= ready_head_next;
-      ready_count_reg <= ready_count_next;
+      ready_head_reg <= ready_head;
+      ready_count_reg <= ready_count + {{(READY_COUNT_W - 3) {1'b0}}, takes_arrived};
+      pops_taken_reg <= pops_taken;
       in_flight_reg   <= in_flight_reg + {{(READY_COUNT_W - 3) {1'b0}}, pops_issued} -
           {{(READY_COUNT_W - 3) {1'b0}}, takes_arrived};
     end

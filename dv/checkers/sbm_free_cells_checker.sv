@@ -29,7 +29,8 @@ module sbm_free_cells_checker #(
     input logic [          15:0] pop_read,
     input logic [          15:0] pop_stage_valid_reg,
     input logic [          15:0] list_nonempty,
-    input logic [           5:0] ready_count_reg,
+    input logic [           5:0] ready_count,
+    input logic [           4:0] pops_taken_reg,
     input logic [           5:0] in_flight_reg,
     input logic [           4:0] pops_taken,
     input logic [           2:0] pops_issued,
@@ -66,7 +67,10 @@ module sbm_free_cells_checker #(
 
   a_ready_room :
   assert property (@(posedge clk) disable iff (!rst_n)
-      ready_count_reg + in_flight_reg <= READY_DEPTH);
+      ready_count + in_flight_reg <= READY_DEPTH);
+
+  a_pops_taken_reg :
+  assert property (@(posedge clk) disable iff (!rst_n) $onehot(pops_taken_reg));
 
   a_pops_issued :
   assert property (@(posedge clk) disable iff (!rst_n) $countones(
@@ -240,7 +244,8 @@ bind sbm_free_cells sbm_free_cells_checker #(
     .pop_read           (pop_read),
     .pop_stage_valid_reg(pop_stage_valid_reg),
     .list_nonempty      (list_nonempty),
-    .ready_count_reg    (ready_count_reg),
+    .ready_count        (ready_count),
+    .pops_taken_reg     (pops_taken_reg),
     .in_flight_reg      (in_flight_reg),
     .pops_taken         (pops_taken),
     .pops_issued        (pops_issued),

@@ -255,8 +255,8 @@ module sbm_free_cells_formal #(
   // ready buffer
   wire [CHUNK_W-1:0] ready_chunk[READY_DEPTH];
   wire [3:0] ready_mask[READY_DEPTH];
-  wire [4:0] ready_head = dut.ready_head_reg;
-  wire [5:0] ready_count = dut.ready_count_reg;
+  wire [4:0] ready_head = dut.ready_head;
+  wire [5:0] ready_count = dut.ready_count;
   wire [5:0] in_flight = dut.in_flight_reg;
 
   for (genvar slot = 0; slot < READY_DEPTH; slot++) begin : g_ready_view

@@ -27,8 +27,8 @@ module sbm_free_cells_sva #(
     input logic [          15:0] pop_stage_valid_reg,
     input logic [16*LOCAL_W-1:0] pop_stage_local_reg,
     input logic [16*LOCAL_W-1:0] list_read_local,
-    input logic [           4:0] ready_head_reg,
-    input logic [           5:0] ready_count_reg,
+    input logic [           4:0] ready_head,
+    input logic [           5:0] ready_count,
     input logic [           5:0] in_flight_reg,
     input logic [           3:0] free_pointer_reg,
     input logic [   LOCAL_W-1:0] sweep_local_reg,
@@ -221,8 +221,8 @@ module sbm_free_cells_sva #(
     ready_total = 0;
     for (int entry = 0; entry < READY_DEPTH; entry++) begin
       logic [4:0] slot;
-      slot = ready_head_reg + 5'(entry);
-      if (entry < ready_count_reg) begin
+      slot = ready_head + 5'(entry);
+      if (entry < ready_count) begin
         free_union  = free_union | chunk_cells(ready_chunk_reg[slot], ready_mask_reg[slot]);
         ready_total = ready_total + $countones(ready_mask_reg[slot]);
       end
@@ -356,7 +356,7 @@ module sbm_free_cells_sva #(
     end
 
     sweep_state = issue_valid == '0 && modify_valid == '0 && pop_pending_reg == '0 &&
-        pop_stage_valid_reg == '0 && ready_count_reg == '0 && in_flight_reg == '0 &&
+        pop_stage_valid_reg == '0 && ready_count == '0 && in_flight_reg == '0 &&
         pending_valid == '0 && line_valid == '0 && grant_line[1] == '0 && held == '0;
     for (int source = 0; source < SOURCES; source++) begin
       if (buffer_count[source] != '0) sweep_state = 1'b0;
@@ -446,7 +446,7 @@ module sbm_free_cells_sva #(
 
   a_pops_in_flight :
   assert property (@(posedge clk) disable iff (!rst_n)
-      init_done |-> in_flight_reg == pops_in_flight && ready_count_reg + in_flight_reg <= READY_DEPTH);
+      init_done |-> in_flight_reg == pops_in_flight && ready_count + in_flight_reg <= READY_DEPTH);
 
   a_bookkeeping :
   assert property (@(posedge clk) disable iff (!rst_n) bookkeeping);
@@ -489,8 +489,8 @@ bind sbm_free_cells sbm_free_cells_sva #(
     .pop_stage_valid_reg(pop_stage_valid_reg),
     .pop_stage_local_reg(pop_stage_local_reg),
     .list_read_local    (list_read_local),
-    .ready_head_reg     (ready_head_reg),
-    .ready_count_reg    (ready_count_reg),
+    .ready_head         (ready_head),
+    .ready_count        (ready_count),
     .in_flight_reg      (in_flight_reg),
     .free_pointer_reg   (free_pointer_reg),
     .sweep_local_reg    (sweep_local_reg),
