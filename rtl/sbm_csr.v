@@ -77,8 +77,8 @@ module sbm_csr #(
   localparam [1:0] KIND_PUSHOUTS = 2'd2;
 
   reg [CLASSES*RESV_W-1:0] resv_reg;
-  // running sum of the eight reservations, so the capacity check needs one adder
-  reg [TOTAL_W-1:0] resv_total_reg;
+  // room left under the capacity to each class, its own reservation included
+  reg [CLASSES*TOTAL_W-1:0] resv_room_reg;
   reg [CLASSES*ALPHA_W-1:0] alpha_reg;
   reg [ERR_W-1:0] err_status_reg;
   reg [ERR_W-1:0] irq_enable_reg;
@@ -88,8 +88,9 @@ module sbm_csr #(
   // A transfer is sampled in its first cycle with psel high and rst_n high, and completes in the
   // next cycle from flops. That is the setup phase, or the first cycle out of reset for a
   // transfer that its master held through the reset, which then takes one wait state. The
-  // capacity compare of a reservation write is left to the completing cycle, on the
-  // registered sum.
+  // capacity check of a reservation write compares the new value with the room left to its
+  // class, kept in a register per class, and the refusal is registered for the completing
+  // cycle, as no reservation changes in between.
   reg sampled_reg;
   reg refused_reg;
   reg write_resv_reg;
@@ -99,7 +100,7 @@ module sbm_csr #(
   reg stats_select_reg;
   reg [2:0] write_index_reg;
   reg [VALUE_W-1:0] write_value_reg;
-  reg [TOTAL_W-1:0] resv_total_next_reg;
+  reg resv_over_reg;
   reg [DATA_W-1:0] read_data_reg;
 
   reg [DATA_W-1:0] read_value;
@@ -150,8 +151,8 @@ module sbm_csr #(
   wire [ERR_W-1:0] err_clear_new = s_apb_pwdata[ERR_W-1:0] & byte_mask[ERR_W-1:0];
 
   // write checks
-  wire [TOTAL_W-1:0] resv_total_next = resv_total_reg - {{TOTAL_W - RESV_W{1'b0}}, resv_old} +
-      {{TOTAL_W - RESV_W{1'b0}}, resv_new};
+  wire resv_over_next = {{TOTAL_W - RESV_W{1'b0}}, resv_new} >
+      resv_room_reg[index*TOTAL_W+:TOTAL_W];
   wire alpha_bad = $signed(alpha_new) > `SBM_ALPHA_MAX || $signed(alpha_new) < `SBM_ALPHA_MIN;
   wire write_refused = !mapped || hit_read_only || (hit_alpha && alpha_bad);
   wire refused = s_apb_pwrite ? write_refused : !mapped;
@@ -196,7 +197,7 @@ module sbm_csr #(
       stats_select_reg     <= 1'b0;
       write_index_reg      <= 3'd0;
       write_value_reg      <= {VALUE_W{1'b0}};
-      resv_total_next_reg  <= {TOTAL_W{1'b0}};
+      resv_over_reg        <= 1'b0;
       read_data_reg        <= {DATA_W{1'b0}};
     end else begin
       sampled_reg          <= sample;
@@ -207,10 +208,10 @@ module sbm_csr #(
       write_err_status_reg <= sample && s_apb_pwrite && hit_err_status;
       stats_select_reg     <= sample && !s_apb_pwrite && hit_counter;
       if (sample) begin
-        write_index_reg     <= index;
-        write_value_reg     <= write_value;
-        resv_total_next_reg <= resv_total_next;
-        read_data_reg       <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
+        write_index_reg <= index;
+        write_value_reg <= write_value;
+        resv_over_reg   <= resv_over_next;
+        read_data_reg   <= s_apb_pwrite ? {DATA_W{1'b0}} : read_value;
       end
     end
   end
@@ -225,7 +226,11 @@ module sbm_csr #(
   end
 
   // register updates in the completing cycle
-  wire resv_over = resv_total_next_reg > RESV_LIMIT;
+  wire resv_over = resv_over_reg;
+  // a write moves the room of every other class by its change
+  wire [TOTAL_W-1:0] resv_growth = {{TOTAL_W - RESV_W{1'b0}}, write_value_reg[RESV_W-1:0]} -
+      {{TOTAL_W - RESV_W{1'b0}}, resv_reg[write_index_reg*RESV_W+:RESV_W]};
+  integer class_index;
   wire resv_refused = write_resv_reg && resv_over;
   wire complete_resv = complete && write_resv_reg && !resv_over;
   wire complete_alpha = complete && write_alpha_reg;
@@ -239,7 +244,7 @@ module sbm_csr #(
   always @(posedge clk) begin
     if (!rst_n) begin
       resv_reg            <= {CLASSES * RESV_W{1'b0}};
-      resv_total_reg      <= {TOTAL_W{1'b0}};
+      resv_room_reg       <= {CLASSES{RESV_LIMIT}};
       alpha_reg           <= {CLASSES * ALPHA_W{1'b0}};
       err_status_reg      <= {ERR_W{1'b0}};
       irq_enable_reg      <= {ERR_W{1'b0}};
@@ -248,7 +253,11 @@ module sbm_csr #(
     end else begin
       if (complete_resv) begin
         resv_reg[write_index_reg*RESV_W+:RESV_W] <= write_value_reg[RESV_W-1:0];
-        resv_total_reg <= resv_total_next_reg;
+        for (class_index = 0; class_index < CLASSES; class_index = class_index + 1) begin
+          if (class_index[2:0] != write_index_reg)
+            resv_room_reg[class_index*TOTAL_W+:TOTAL_W] <=
+                resv_room_reg[class_index*TOTAL_W+:TOTAL_W] - resv_growth;
+        end
       end
       if (complete_alpha)
         alpha_reg[write_index_reg*ALPHA_W+:ALPHA_W] <= write_value_reg[ALPHA_W-1:0];

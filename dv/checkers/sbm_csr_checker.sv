@@ -17,7 +17,8 @@ module sbm_csr_checker #(
     input logic            s_apb_pslverr,
     input logic            irq,
     input logic [8*17-1:0] csr_resv,
-    input logic [ 8*4-1:0] csr_alpha
+    input logic [ 8*4-1:0] csr_alpha,
+    input logic [8*20-1:0] resv_room_reg
 );
 
   localparam int CLASSES = `SBM_CLASSES;
@@ -209,6 +210,10 @@ module sbm_csr_checker #(
       else $error("reservations %0d exceed the buffer", total);
       for (int c = 0; c < CLASSES; c++) begin
         int exponent;
+        a_resv_room :
+        assert (int'(resv_room_reg[c*20+:20]) ==
+            NUM_CELLS / CLASSES - total + int'(csr_resv[c*RESV_W+:RESV_W]))
+        else $error("room of class %0d is %0d", c, resv_room_reg[c*20+:20]);
         exponent = int'($signed(csr_alpha[c*ALPHA_W+:ALPHA_W]));
         a_alpha_range :
         assert (exponent >= ALPHA_MIN && exponent <= ALPHA_MAX)
