@@ -425,9 +425,12 @@ names, because the pop would reach its operation stage in that cycle. A run
 that ranks first and has been buffered for two cycles is therefore always
 taken.
 
-Pops feed a ready buffer of 32 chunks with their masks. The banks form four
-groups of four, and each group pops at most one bank per cycle in rotating
-order. Pops are issued only while the buffer has room for four more beyond
+Pops feed a ready buffer of 32 chunks with their masks. Its head and count
+are registered as they stand before the entries that the pipes take in the
+cycle, and the entries taken are kept as a one-hot register and taken off at
+the start of the next cycle, because they are known only at the end of the
+allocation. The banks form four groups of four, and each group pops at most
+one bank per cycle in rotating order. Pops are issued only while the buffer has room for four more beyond
 its entries and the pops in flight. A pop reads its list in cycle ``A``, is
 the bank operation of cycle ``A + 2`` and enters the buffer at the end of
 cycle ``A + 4``.
@@ -847,13 +850,25 @@ an older class needs once its queue is released (see Eviction deadline). A
 free lane can stay idle for that while an older class waits for its queue.
 The picks of a record are ranked from the number of classes waiting ahead of
 it and the free lanes in lane order, so each free lane takes the pick of its
-own rank and no record waits for the choice of another. Each window record
-keeps a bit per class issued. Every FIFO entry keeps its wanted classes
-beside the record, and the head is also kept one-hot, so the window is read
-without an adder or a binary mux ahead of the pick. The leading records whose
-wanted classes have all issued leave the FIFO together, up to four in a
-cycle, and a record behind the head can have classes under way before the
-head leaves.
+own rank and no record waits for the choice of another. The picks are first
+sorted by rank, each matched within its record against the rank less the
+classes waiting ahead, and a free lane then selects the rank it holds, so the
+lane ranks, which come from registers, select last. Class counts are kept
+only up to one above the lanes, which is as far as a budget of four lanes
+can tell them apart. Each window record keeps a bit per class issued. The
+leading records whose wanted classes have all issued leave the FIFO together,
+up to four in a cycle, and a record behind the head can have classes under
+way before the head leaves. A record is issued whole when none of its
+classes is held and the classes waiting up to it fit the free lanes, so the
+number of records that leave is known without the picks.
+
+The four window records are registers of their own, with their wanted
+classes and their ports in one-hot form. They are loaded at the end of each
+cycle from the records that follow the new head. Those already in the window
+shift down by the records that leave, the next four are read from the FIFO
+through a one-hot copy of the head, and a record pushed in the same cycle is
+taken from the push. The push-out checker asserts the window registers
+against the FIFO entries.
 
 The link memory takes the commands of several lanes in one cycle, because
 every lane has its own walker and ready, so walks issued together start
@@ -864,7 +879,11 @@ together.
 The engine keeps each queue's straddler credit (``carry``, 7 bits, at most 71
 cells). A credit is added in the cycle it arrives, and a class issued on the
 queue takes ``min(carry, beyond)`` off its beyond cells, so the credit goes
-to the queue's claims in decision order, which is the order they issue. A
+to the queue's claims in decision order, which is the order they issue.
+Every window class reads the credit of its queue and forms its remaining
+beyond cells before the pick, and a lane only selects the result. At most
+one class of a queue issues in a cycle, so a queue's credit drops by the
+cells that the one picked class uses. A
 class left with no named packet and no beyond cells counts as issued but
 takes no command and no lane time. Carry stays below 72 because a class that
 takes less than all of it has no beyond cells left to walk, so no straddler
@@ -1101,3 +1120,11 @@ one.
 an ordinary transfer that is the setup phase. A transfer that its master held
 through a reset is sampled in the first cycle with ``rst_n`` high instead, and
 takes one wait state.
+The capacity check of a reservation write is made in the sampling cycle. The
+unit keeps, for each class, the room left under ``NUM_CELLS / 8`` with the
+class's own reservation counted as free, and the merged new value is compared
+with the room of its class. The refusal is registered for the completing
+cycle. An accepted write moves the room of every other class by the change
+of the written reservation. No reservation changes between the sampling and
+the completing cycle, so the check sees the registers as they are when the
+write lands.

@@ -279,6 +279,83 @@ It puts the other units between 17 ps (``pushout``) and 981 ps
 (``dequeue``) inside the clock, also those whose timed slack above is
 negative. The timed slack is the one used here.
 
+Push-out engine, free-cell manager and registers
+------------------------------------------------
+
+A layout adds wire and clock-tree delay to the slack that synthesis shows,
+so these three units were changed to leave margin at full size. Each was
+synthesized alone with ``make synth-unit-UNIT SYNTH_THREADS=2``, at the
+parameters and with the constraints above, on the RTL before and after the
+change. The figures before are those of the RTL in the tables above, run
+again as single units. Slack is timed with ideal clocks and wire loads by
+fan-out, and the layout estimate is the synthesis tool's own.
+
+============== ====== =========== ========== ========== ======== ========= ========= ========== ===========
+Unit           RTL    Worst slack Total neg. Failing    Cells    Registers Area      Layout     Worst slack
+                      (ps)        slack (ps) endpoints                     (um2)     estimate   from
+                                                                                     (ps)       ``rst_n``
+                                                                                                (ps)
+============== ====== =========== ========== ========== ======== ========= ========= ========== ===========
+``pushout``    before -121        -7,023     144        130,203  21,936    18,568    27         1,367
+``pushout``    after  286         0          0          137,938  23,420    20,160    70         1,526
+``free_cells`` before -24         -56        6          32,631   4,484     17,507    41         1,004
+``free_cells`` after  58          0          0          32,336   4,489     17,494    41         993
+``csr``        before 158         0          0          2,003    301       275       235        956
+``csr``        after  524         0          0          2,853    429       394       480        634
+============== ====== =========== ========== ========== ======== ========= ========= ========== ===========
+
+The worst path between the parts of each unit after the change, from
+``build/synth/UNIT/units.rpt``:
+
+============== ====================== =========== ================================================
+Unit           Parts                  Slack (ps)  Worst path
+============== ====================== =========== ================================================
+``pushout``    top to ports           286         ``count_reg`` through the waiting counts and the
+                                                  rank picks to ``po_walk_first``
+``pushout``    ports to top           323         ``adm_claim_valid`` into the window registers
+``pushout``    top to top             362         The window registers through the pick and the
+                                                  pop count to the next window
+``free_cells`` ports to ports         58          ``tr_alloc_queue`` through the open-chunk lookup
+                                                  and the slot chain to ``fc_alloc_grant``
+``free_cells`` ports to ``u_alloc``   132         ``tr_alloc_queue`` to ``pending_chunk_reg``
+``free_cells`` free buffers to top    232         A free buffer's read pointer through the pop
+                                                  hold to ``in_flight_reg``
+``free_cells`` ports to top           247         ``tr_alloc_queue`` to ``pops_taken_reg``
+``csr``        ports to top           524         ``s_apb_psel`` to ``resv_room_reg``
+``csr``        ports to ports         634         ``rst_n`` to ``s_apb_prdata``
+============== ====================== =========== ================================================
+
+In ``pushout`` the four oldest claim records moved from a one-hot read of
+the FIFO at the start of the dispatch into registers. That read took about
+460 ps of every dispatch path. The pop count no longer waits for the picks,
+the lane ranks select last, and each window class reads its queue's credit
+before the pick, so the credit update follows the pick by one AND-OR and a
+subtraction. The paths to the walk command ports are now the worst, because
+a walk leaves in the cycle it is issued. A count of each window record's
+waiting classes registered a cycle ahead gave 158 ps worst slack, on the
+paths from the claim ports into that count, and was not kept.
+
+In ``free_cells`` the ready list's head and count are registered before the
+cycle's pops, so the allocator's late pop count ends in ``pops_taken_reg``.
+The allocator's own paths from port ``tr_alloc_queue`` still have 58 ps to
+``fc_alloc_grant`` and 132 ps to the pending open-chunk writes. They run
+from the port through the open-chunk lookup of each pipe and the chain of
+the four slots, and the grant goes back to the address tree in the cycle of
+the request, against both 500 ps port budgets. They are below the 250 ps
+aimed at for the layout. Cutting them needs the request queue from a
+register on the free-cell side, which the address tree would have to supply
+a cycle early from the two heads its request FIFO can have next. The grant
+count itself stays a path from port to port, because a pipe's next request
+depends on its grant. Two changes to the lookup alone, an AND-OR of the pending
+writes and pending writes in slot order, gave 4 ps and 52 ps worst slack and
+were not kept.
+
+In ``csr`` the compare of a reservation write with the capacity takes the
+room of the addressed class from a register, so no adder follows the
+address decode. Synthesis shares the eight adders of a per-class sum behind
+the address multiplexer when the unit meets the clock (it trades spare time
+for area), so precomputed sums alone gave the same netlist as before.
+
 Worst paths by unit
 -------------------
 
@@ -464,19 +541,21 @@ those of the present run, and levels those of the path table above.
    through those registers miss too (-217 ps).
 
 ``free_cells``, ready list (-24 ps)
-   Port ``tr_alloc_queue`` enters the allocator, whose ``pops_taken`` selects
+   Port ``tr_alloc_queue`` enters the allocator, whose ``pops_taken`` selected
    the new head and count of the ready list (``ready_head_reg``,
    ``ready_count_reg``, 34 levels, six endpoints). The path is timed against
-   the 500 ps port budget. In the block its queue number comes from the read
-   multiplexer of the request FIFO in ``addr_tree``, and the path meets the
-   clock if that takes less than 476 ps. It met the clock by 33 ps while
-   ``rst_n`` was a false path. The pop hold path, which missed by 15 ps
-   before the new chunk count was selected from precomputed values, meets
-   the clock.
+   the 500 ps port budget. It met the clock by 33 ps while ``rst_n`` was a
+   false path. The head and count are now registered before the pops, and
+   the unit meets the clock by 58 ps (see the section on the push-out engine,
+   free-cell manager and registers above). The pop hold path, which missed
+   by 15 ps before the new chunk count was selected from precomputed values,
+   meets the clock.
 
 ``csr`` met the clock once the compare of a reservation write with the buffer
 size moved to the completing cycle, from the sum registered the cycle before
-(-24 ps before, +296 ps after, 158 ps in the present run). The tracked lists and named batches of
+(-24 ps before, +296 ps after, 158 ps in the present run). It now compares
+the merged value with a room register of the class in the sampling cycle
+(524 ps, see above). The tracked lists and named batches of
 ``occupancy`` were pipelined in a trial: its register paths then met the clock
 or missed by 91 ps, but the unit's worst slack fell to -823 ps, with twice
 the failing endpoints on the paths from the decision's pop counts, so the
