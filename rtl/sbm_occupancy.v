@@ -85,24 +85,30 @@ module sbm_occupancy #(
   localparam TRACK = `SBM_WINDOW_TRACK;
   localparam TRACK_COUNT_W = `SBM_TRACK_COUNT_W;
   localparam TRACK_INDEX_W = TRACK_COUNT_W - 1;
-  localparam SHIFT_W = COUNT_W;
-  localparam [SHIFT_W-1:0] LANE_SHIFT = LANES;
-  localparam MOVED_ENTRIES = TRACK + LANES;
-  localparam TRACK_SUM_W = `SBM_TRACK_SUM_W;
-  localparam SUM_W = `SBM_WINDOW_SUM_W;
   localparam TRACK_W = TRACK * ENTRY_W;
-  localparam TOTALS_W = TRACK * SUM_W;
   localparam [TRACK_COUNT_W-1:0] FULL_TRACK = TRACK;
   localparam [TRACK_COUNT_W-1:0] FULL_WINDOW = ENTRIES;
+
+  // Running totals of the tracked list are as wide as its sum, so the sum is
+  // the top total less the floor and needs no register of its own.
+  localparam LIST_SUM_W = `SBM_TRACK_SUM_W;
+  localparam TOTALS_W = TRACK * LIST_SUM_W;
+
+  // moves of the tracked list, from four entries down (four pushes) to the window up
+  localparam MOVES = ENTRIES + LANES + 1;
 
   // decision cycles with named packets tracked apart per queue
   localparam BATCHES = 4;
   localparam REGION_ENTRIES = 4;
-  localparam ENTRY_COUNT_W = 3;
+  localparam REPORTS_W = 3;
+
+  // a straddler's covered and uncovered cells together, and signed region totals
+  localparam PAID_W = COVERED_W + 1;
+  localparam SIGNED_W = NW + 1;
 
   // widths of the per-port sums and of the reservation total
   localparam PORT_SUM_W = RESV_W + 3;
-  localparam TOTAL_W = RESV_W + 6;
+  localparam PORT_SURPLUS_W = (NW < SURPLUS_W + CLASS_W) ? NW : SURPLUS_W + CLASS_W;
 
   localparam QLEN_BITS = QUEUES * NW;
   localparam PLEN_BITS = PORTS * NW;
@@ -146,25 +152,58 @@ module sbm_occupancy #(
   // eviction reports of beyond parts
   reg [          LANES-1:0] report_valid_reg;
   reg [  LANES*QUEUE_W-1:0] report_queue_reg;
-  reg [LANES*COVERED_W-1:0] report_covered_reg;
   reg [LANES*SURPLUS_W-1:0] report_surplus_reg;
 
-  reg [          LANES-1:0] report_named_reg;
-
   always @(posedge clk) begin
-    if (!rst_n) begin
-      report_valid_reg <= {LANES{1'b0}};
-      report_named_reg <= {LANES{1'b0}};
-    end else begin
-      report_valid_reg <= (PUSHOUT != 0) ? po_report_valid & po_report_beyond : {LANES{1'b0}};
-      report_named_reg <= (PUSHOUT != 0) ? po_report_valid & ~po_report_beyond : {LANES{1'b0}};
-    end
+    if (!rst_n) report_valid_reg <= {LANES{1'b0}};
+    else report_valid_reg <= (PUSHOUT != 0) ? po_report_valid & po_report_beyond : {LANES{1'b0}};
   end
 
   always @(posedge clk) begin
     report_queue_reg   <= po_report_queue;
-    report_covered_reg <= po_report_covered;
     report_surplus_reg <= po_report_surplus;
+  end
+
+  // Reports sorted by queue as they are registered, so that no queue selects
+  // its lane in the update. One walk of a queue runs at a time, so at most one
+  // lane reports a beyond part of a queue in a cycle.
+  reg [   QUEUES*PAID_W-1:0] queue_paid_reg;
+  reg [QUEUES*SURPLUS_W-1:0] queue_left_reg;
+  reg [QUEUES*REPORTS_W-1:0] queue_named_reg;
+
+  always @(posedge clk) begin : report_queues
+    integer queue;
+    integer lane;
+    reg [COVERED_W-1:0] covered;
+    reg [SURPLUS_W-1:0] left;
+    reg [REPORTS_W-1:0] named;
+
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      covered = {COVERED_W{1'b0}};
+      left = {SURPLUS_W{1'b0}};
+      named = {REPORTS_W{1'b0}};
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        if (po_report_valid[lane] && po_report_queue[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
+        begin
+          if (po_report_beyond[lane]) begin
+            covered = covered | po_report_covered[lane*COVERED_W+:COVERED_W];
+            left = left | po_report_surplus[lane*SURPLUS_W+:SURPLUS_W];
+          end else begin
+            named = named + {{(REPORTS_W - 1) {1'b0}}, 1'b1};
+          end
+        end
+      end
+      if (!rst_n || PUSHOUT == 0) begin
+        queue_paid_reg[queue*PAID_W+:PAID_W]        <= {PAID_W{1'b0}};
+        queue_left_reg[queue*SURPLUS_W+:SURPLUS_W]  <= {SURPLUS_W{1'b0}};
+        queue_named_reg[queue*REPORTS_W+:REPORTS_W] <= {REPORTS_W{1'b0}};
+      end else begin
+        queue_paid_reg[queue*PAID_W+:PAID_W] <= {{(PAID_W - COVERED_W) {1'b0}}, covered}
+            + {{(PAID_W - SURPLUS_W) {1'b0}}, left};
+        queue_left_reg[queue*SURPLUS_W+:SURPLUS_W] <= left;
+        queue_named_reg[queue*REPORTS_W+:REPORTS_W] <= named;
+      end
+    end
   end
 
   // claimed regions, tracked lists, windows and commit counts
@@ -176,67 +215,69 @@ module sbm_occupancy #(
   wire [         QUEUES*WINDOW_W-1:0] window;
   wire [          QUEUES*COUNT_W-1:0] window_count;
   wire [    QUEUES*TRACK_COUNT_W-1:0] track_count;
-  wire [      QUEUES*TRACK_SUM_W-1:0] track_sum;
+  wire [       QUEUES*LIST_SUM_W-1:0] track_sum;
   wire [            QUEUES*SEQ_W-1:0] commit_seq;
   wire [                  QUEUES-1:0] head_named;
 
   // A straddler's uncovered cells go first to the outstanding beyond cells of
   // the later claims on its queue, this cycle's claims included, and only the
-  // rest is surplus. One walk of a queue runs at a time, so at most one lane
-  // reports a queue in a cycle.
+  // rest is surplus. The cells that the later claims cannot take are known
+  // from registers, so the claims of the cycle only meet them in one compare.
   reg  [         LANES*SURPLUS_W-1:0] lane_credit;
   reg  [               SURPLUS_W+1:0] credit_total;
   reg  [        QUEUES*SURPLUS_W-1:0] queue_credit;
   reg  [               QLEN_BITS-1:0] queue_surplus;
+  reg  [         QUEUES*REGION_W-1:0] queue_settled;
   reg  [                  QUEUES-1:0] straddler_report;
 
   always @* begin : straddler_credit
-    integer lane;
     integer queue;
-    reg [QUEUE_W-1:0] at;
-    reg [NW-1:0] later;
-    reg [SURPLUS_W-1:0] leftover;
-    reg [SURPLUS_W-1:0] credit;
-
-    credit_total = {(SURPLUS_W + 2) {1'b0}};
-    for (lane = 0; lane < LANES; lane = lane + 1) begin
-      at = report_queue_reg[lane*QUEUE_W+:QUEUE_W];
-      leftover = report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W];
-      later = beyond_cells[at*NW+:NW]
-          - {{(NW - COVERED_W) {1'b0}}, report_covered_reg[lane*COVERED_W+:COVERED_W]}
-          + {{(NW - REGION_W) {1'b0}}, dec_region_cells[at*REGION_W+:REGION_W]};
-      credit = (later < {{(NW - SURPLUS_W) {1'b0}}, leftover}) ? later[SURPLUS_W-1:0] : leftover;
-      if (!report_valid_reg[lane]) credit = {SURPLUS_W{1'b0}};
-      lane_credit[lane*SURPLUS_W+:SURPLUS_W] = credit;
-      credit_total = credit_total + {2'b00, credit};
-    end
+    reg [NW-1:0] paid;
+    reg [SURPLUS_W-1:0] left;
+    reg [SURPLUS_W-1:0] need;
+    reg [SURPLUS_W-1:0] surplus;
+    reg [REGION_W-1:0] claimed;
 
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
-      credit   = {SURPLUS_W{1'b0}};
-      leftover = {SURPLUS_W{1'b0}};
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0])
-        begin
-          credit   = credit | lane_credit[lane*SURPLUS_W+:SURPLUS_W];
-          leftover = leftover | report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W];
-        end
+      left = queue_left_reg[queue*SURPLUS_W+:SURPLUS_W];
+      paid = {{(NW - PAID_W) {1'b0}}, queue_paid_reg[queue*PAID_W+:PAID_W]};
+      need = (paid > beyond_cells[queue*NW+:NW]) ?
+          paid[SURPLUS_W-1:0] - beyond_cells[queue*NW+:SURPLUS_W] : {SURPLUS_W{1'b0}};
+      claimed = dec_region_cells[queue*REGION_W+:REGION_W];
+
+      // the larger of the claims and the need is what the queue's region settles
+      if ({{(REGION_W - SURPLUS_W) {1'b0}}, need} > claimed) begin
+        surplus = need - claimed[SURPLUS_W-1:0];
+        queue_settled[queue*REGION_W+:REGION_W] = {{(REGION_W - SURPLUS_W) {1'b0}}, need};
+      end else begin
+        surplus = {SURPLUS_W{1'b0}};
+        queue_settled[queue*REGION_W+:REGION_W] = claimed;
       end
-      queue_credit[queue*SURPLUS_W+:SURPLUS_W] = credit;
-      queue_surplus[queue*NW+:NW] = {{(NW - SURPLUS_W) {1'b0}}, leftover - credit};
+      queue_credit[queue*SURPLUS_W+:SURPLUS_W] = left - surplus;
+      queue_surplus[queue*NW+:NW] = {{(NW - SURPLUS_W) {1'b0}}, surplus};
     end
   end
 
   // apart from the credit, because the start grants read it and the loop reads the grants
   always @* begin : straddler_reports
-    integer lane;
     integer queue;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
-      straddler_report[queue] = 1'b0;
-      for (lane = 0; lane < LANES; lane = lane + 1) begin
-        if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0]
-            && report_surplus_reg[lane*SURPLUS_W+:SURPLUS_W] != {SURPLUS_W{1'b0}})
-          straddler_report[queue] = 1'b1;
-      end
+      straddler_report[queue] = (queue_left_reg[queue*SURPLUS_W+:SURPLUS_W] != {SURPLUS_W{1'b0}});
+    end
+  end
+
+  always @* begin : lane_credits
+    integer lane;
+    reg [QUEUE_W-1:0] at;
+    reg [SURPLUS_W-1:0] credit;
+
+    credit_total = {(SURPLUS_W + 2) {1'b0}};
+    for (lane = 0; lane < LANES; lane = lane + 1) begin
+      at = report_queue_reg[lane*QUEUE_W+:QUEUE_W];
+      credit = queue_credit[at*SURPLUS_W+:SURPLUS_W];
+      if (!report_valid_reg[lane]) credit = {SURPLUS_W{1'b0}};
+      lane_credit[lane*SURPLUS_W+:SURPLUS_W] = credit;
+      credit_total = credit_total + {2'b00, credit};
     end
   end
 
@@ -251,8 +292,9 @@ module sbm_occupancy #(
     integer lane;
     if (!rst_n) credit_valid_reg <= {LANES{1'b0}};
     else begin
-      for (lane = 0; lane < LANES; lane = lane + 1)
-      credit_valid_reg[lane] <= (lane_credit[lane*SURPLUS_W+:SURPLUS_W] != {SURPLUS_W{1'b0}});
+      for (lane = 0; lane < LANES; lane = lane + 1) begin
+        credit_valid_reg[lane] <= (lane_credit[lane*SURPLUS_W+:SURPLUS_W] != {SURPLUS_W{1'b0}});
+      end
     end
     credit_queue_reg <= report_queue_reg;
     credit_cells_reg <= lane_credit;
@@ -269,8 +311,29 @@ module sbm_occupancy #(
     integer queue;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
       head_tracked[queue] = (track_count[queue*TRACK_COUNT_W+:TRACK_COUNT_W] != {TRACK_COUNT_W{1'b0}})
-          && ({{TRACK_SUM_W{1'b0}}, elig_reg[queue*NW+:NW]} ==
-              {{NW{1'b0}}, track_sum[queue*TRACK_SUM_W+:TRACK_SUM_W]});
+          && ({{LIST_SUM_W{1'b0}}, elig_reg[queue*NW+:NW]} ==
+              {{NW{1'b0}}, track_sum[queue*LIST_SUM_W+:LIST_SUM_W]});
+    end
+  end
+
+  // start answers of each queue before the requests select them
+  reg [QUEUES-1:0] head_ready;
+  reg [QUEUES-1:0] head_empty;
+
+  always @* begin : start_heads
+    integer queue;
+    reg [NW-1:0] head_cells;
+    reg below;
+    reg shown;
+
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      head_cells = {{(NW - CELLS_W) {1'b0}}, lm_head_cells[queue*CELLS_W+:CELLS_W]};
+      below = !beyond_open[queue] || (head_cells <= below_cells[queue*NW+:NW]);
+      shown = lm_head_valid[queue] && !head_named[queue];
+      head_ready[queue] = (elig_reg[queue*NW+:NW] != {NW{1'b0}}) && shown && below &&
+          !straddler_report[queue];
+      head_empty[queue] = (elig_reg[queue*NW+:NW] == {NW{1'b0}}) ||
+          (shown && !below && !straddler_report[queue]);
     end
   end
 
@@ -285,23 +348,14 @@ module sbm_occupancy #(
   always @* begin : start_grant
     integer port;
     reg [QUEUE_W-1:0] queue;
-    reg [NW-1:0] head_cells;
-    reg [NW-1:0] elig;
-    reg below;
-    reg shown;
 
     for (port = 0; port < PORTS; port = port + 1) begin
       queue = {port[PORT_W-1:0], dq_start_class[port*CLASS_W+:CLASS_W]};
-      head_cells = {{(NW - CELLS_W) {1'b0}}, lm_head_cells[queue*CELLS_W+:CELLS_W]};
-      elig = elig_reg[queue*NW+:NW];
-      below = !beyond_open[queue] || (head_cells <= below_cells[queue*NW+:NW]);
-      shown = lm_head_valid[queue] && !head_named[queue];
-      grant[port] = dq_start_req[port] && (elig != {NW{1'b0}}) && shown && below &&
-          !straddler_report[queue];
-      empty[port] = dq_start_req[port] && ((elig == {NW{1'b0}}) ||
-          (shown && !below && !straddler_report[queue]));
+      grant[port] = dq_start_req[port] && head_ready[queue];
+      empty[port] = dq_start_req[port] && head_empty[queue];
       start_queue[port*QUEUE_W+:QUEUE_W] = queue;
-      start_cells[port*CELLS_W+:CELLS_W] = grant[port] ? head_cells[CELLS_W-1:0] : {CELLS_W{1'b0}};
+      start_cells[port*CELLS_W+:CELLS_W] = grant[port] ? lm_head_cells[queue*CELLS_W+:CELLS_W] :
+          {CELLS_W{1'b0}};
 
       start_tracked[port] = grant[port] && head_tracked[queue];
       start_window[port] = start_tracked[port]
@@ -309,13 +363,25 @@ module sbm_occupancy #(
     end
   end
 
-
   assign occ_start_grant  = grant;
   assign occ_start_empty  = empty;
   assign occ_start_valid  = grant;
   assign occ_start_queue  = start_queue;
   assign occ_start_cells  = start_cells;
   assign occ_start_window = (PUSHOUT != 0) ? start_window : {PORTS{1'b0}};
+
+  // each queue's own start, decoded without the port's queue select
+  reg [QUEUES-1:0] queue_start;
+
+  always @* begin : queue_starts
+    integer queue;
+    reg [PORT_W-1:0] port;
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      port = queue[QUEUE_W-1:CLASS_W];
+      queue_start[queue] = dq_start_req[port] && head_ready[queue] &&
+          (dq_start_class[port*CLASS_W+:CLASS_W] == queue[CLASS_W-1:0]);
+    end
+  end
 
   // commits and straddler surplus after the decisions
   reg [QLEN_BITS-1:0] len_next;
@@ -325,12 +391,13 @@ module sbm_occupancy #(
   always @* begin : count_update
     integer queue;
     integer lane;
+    integer port;
     reg [NW-1:0] surplus;
     reg [NW-1:0] committed;
+    integer pair;
+    reg [PORT_SURPLUS_W-1:0] pairs[0:CLASSES/2-1];
+    reg [PORT_SURPLUS_W-1:0] port_surplus;
 
-    len_next  = dec_queue_len;
-    elig_next = dec_queue_elig;
-    plen_next = dec_port_len;
     for (queue = 0; queue < QUEUES; queue = queue + 1) begin
       surplus   = queue_surplus[queue*NW+:NW];
       committed = {NW{1'b0}};
@@ -339,9 +406,24 @@ module sbm_occupancy #(
           committed = committed
               + {{(NW - CELLS_W) {1'b0}}, commit_cells_reg[lane*CELLS_W+:CELLS_W]};
       end
-      len_next[queue*NW+:NW] = len_next[queue*NW+:NW] - surplus;
-      elig_next[queue*NW+:NW] = elig_next[queue*NW+:NW] + committed - surplus;
-      plen_next[(queue>>CLASS_W)*NW+:NW] = plen_next[(queue>>CLASS_W)*NW+:NW] - surplus;
+      len_next[queue*NW+:NW]  = dec_queue_len[queue*NW+:NW] - surplus;
+      elig_next[queue*NW+:NW] = dec_queue_elig[queue*NW+:NW] + committed - surplus;
+    end
+
+    // the surplus of a port's classes as a tree
+    for (port = 0; port < PORTS; port = port + 1) begin
+      for (pair = 0; pair < CLASSES / 2; pair = pair + 1) begin
+        pairs[pair] = {
+          {(PORT_SURPLUS_W - SURPLUS_W) {1'b0}},
+          queue_surplus[(port*CLASSES+2*pair)*NW+:SURPLUS_W]
+        } + {
+          {(PORT_SURPLUS_W - SURPLUS_W) {1'b0}},
+          queue_surplus[(port*CLASSES+2*pair+1)*NW+:SURPLUS_W]
+        };
+      end
+      port_surplus = (pairs[0] + pairs[1]) + (pairs[2] + pairs[3]);
+      plen_next[port*NW+:NW] = dec_port_len[port*NW+:NW]
+          - {{(NW - PORT_SURPLUS_W) {1'b0}}, port_surplus};
     end
   end
 
@@ -352,127 +434,149 @@ module sbm_occupancy #(
         reg [TRACK_W-1:0] track_reg;
         reg [TOTALS_W-1:0] track_total_reg;
         reg [TRACK_COUNT_W-1:0] track_count_reg;
-        reg [TRACK_SUM_W-1:0] track_sum_reg;
-        reg [SUM_W-1:0] floor_reg;
+        reg [LIST_SUM_W-1:0] floor_reg;
         reg [COUNT_W-1:0] count_reg;
         reg [NW-1:0] beyond_reg;
         reg [REGION_ENTRIES*NW-1:0] below_reg;
-        reg [REGION_ENTRIES*NW-1:0] owed_reg;
+        reg [REGION_ENTRIES*NW-1:0] owed_total_reg;
+        reg [REGION_ENTRIES-1:0] owing_reg;
         reg [SEQ_W-1:0] seq_reg;
 
         localparam [QUEUE_W-1:0] QUEUE = queue_index;
-        wire [PORT_W-1:0] port = QUEUE[QUEUE_W-1:CLASS_W];
-        wire [CLASS_W-1:0] class_index = QUEUE[CLASS_W-1:0];
-        wire start_here = grant[port] && dq_start_class[port*CLASS_W+:CLASS_W] == class_index;
         wire [COUNT_W-1:0] pops = dec_window_pops[queue_index*COUNT_W+:COUNT_W];
+        wire start_here = queue_start[queue_index];
+        wire dropped = start_here && head_tracked[queue_index];
+        wire [NW-1:0] surplus = queue_surplus[queue_index*NW+:NW];
+        wire [NW-1:0] head_cells = {
+          {(NW - CELLS_W) {1'b0}}, lm_head_cells[queue_index*CELLS_W+:CELLS_W]
+        };
+        wire [NW-1:0] lowered = head_cells + surplus;
 
         reg [TRACK_W-1:0] track_next;
         reg [TOTALS_W-1:0] track_total_next;
         reg [TRACK_COUNT_W-1:0] track_count_next;
-        reg [TRACK_SUM_W-1:0] track_sum_next;
-        reg [SUM_W-1:0] floor_next;
+        reg [LIST_SUM_W-1:0] floor_next;
         reg [COUNT_W-1:0] count_next;
         reg [NW-1:0] beyond_next;
         reg [REGION_ENTRIES*NW-1:0] below_next;
-        reg [REGION_ENTRIES*NW-1:0] owed_next;
+        reg [REGION_ENTRIES*NW-1:0] owed_total_next;
+        reg [REGION_ENTRIES-1:0] owing_next;
         reg [SEQ_W-1:0] seq_next;
-        wire [NW-1:0] surplus = queue_surplus[queue_index*NW+:NW];
-        reg [MOVED_ENTRIES*ENTRY_W-1:0] moved;
-        reg [MOVED_ENTRIES*SUM_W-1:0] moved_totals;
 
-        // entries moved past the bottom of a full list
-        wire unused_moved = ^{
-          moved[MOVED_ENTRIES*ENTRY_W-1:TRACK_W], moved_totals[MOVED_ENTRIES*SUM_W-1:(TRACK+1)*SUM_W]
-        };
+        // this cycle's commits in pipe order, newest first, with their cells summed from the oldest
+        reg [2:0] pushes;
+        reg [LANES*ENTRY_W-1:0] pushed_entries;
+        reg [LANES*LIST_SUM_W-1:0] pushed_sums;
 
-        // Totals count the cells of an entry and of every entry under it, so a
-        // stack sum is one subtract. Only differences within a window are used,
-        // which 11 bits hold.
-        always @* begin : track_update
+        always @* begin : push_update
           integer lane;
-          integer entry;
-          reg [2:0] pushes;
-          reg [TRACK_COUNT_W-1:0] popped_entries;
-          reg [TRACK_COUNT_W-1:0] dropped;
-          reg [TRACK_COUNT_W-1:0] kept;
-          reg [TRACK_INDEX_W-1:0] bottom;
-          reg [SHIFT_W-1:0] shift;
-          reg [SUM_W-1:0] floor;
-          reg [SUM_W-1:0] running;
-          reg [SUM_W-1:0] popped;
-          reg [SUM_W-1:0] fallen;
-          reg [CELLS_W-1:0] cells;
-          reg [TRACK_SUM_W-1:0] kept_sum;
-          reg [TRACK_SUM_W-1:0] pushed;
-          reg [LANES*ENTRY_W-1:0] pushed_entries;
-          reg [LANES*SUM_W-1:0] pushed_totals;
-
-          // starts leave from the bottom, claims from the top
-          popped_entries = {{(TRACK_COUNT_W - COUNT_W) {1'b0}}, pops};
-          dropped = {{(TRACK_COUNT_W - 1) {1'b0}}, start_here && start_tracked[port]};
-          bottom = track_count_reg[TRACK_INDEX_W-1:0] - {{(TRACK_INDEX_W - 1) {1'b0}}, 1'b1};
-          floor = dropped[0] ? track_total_reg[bottom*SUM_W+:SUM_W] : floor_reg;
-          running = (track_count_reg - dropped > popped_entries) ?
-              track_total_reg[popped_entries*SUM_W+:SUM_W] : floor;
-          popped = track_total_reg[0+:SUM_W] - ((popped_entries < track_count_reg) ?
-              track_total_reg[popped_entries*SUM_W+:SUM_W] : floor_reg);
-          if (pops == {COUNT_W{1'b0}}) popped = {SUM_W{1'b0}};
-          kept = track_count_reg - dropped - popped_entries;
-          kept_sum = track_sum_reg - {{(TRACK_SUM_W - SUM_W) {1'b0}}, popped}
-              - (dropped[0] ? {{(TRACK_SUM_W - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
-                 {TRACK_SUM_W{1'b0}});
-
-          // a new region takes every entry under the window
-          if (dec_region_open[queue_index]) begin
-            kept = {TRACK_COUNT_W{1'b0}};
-            floor = running;
-            kept_sum = {TRACK_SUM_W{1'b0}};
-          end
-
-          // this cycle's commits in pipe order, newest first
+          reg [LIST_SUM_W-1:0] pushed;
           pushes = 3'd0;
-          cells = {CELLS_W{1'b0}};
-          pushed = {TRACK_SUM_W{1'b0}};
+          pushed = {LIST_SUM_W{1'b0}};
           pushed_entries = {LANES * ENTRY_W{1'b0}};
-          pushed_totals = {LANES * SUM_W{1'b0}};
+          pushed_sums = {LANES * LIST_SUM_W{1'b0}};
           for (lane = 0; lane < LANES; lane = lane + 1) begin
             if (commit_valid_reg[lane] && commit_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE) begin
-              cells = commit_cells_reg[lane*CELLS_W+:CELLS_W];
-              running = running + {{(SUM_W - CELLS_W) {1'b0}}, cells};
-              pushed = pushed + {{(TRACK_SUM_W - CELLS_W) {1'b0}}, cells};
+              pushed = pushed + {{(LIST_SUM_W - CELLS_W) {1'b0}}, commit_cells_reg[lane*CELLS_W+:CELLS_W]};
               pushed_entries = {
-                pushed_entries[(LANES-1)*ENTRY_W-1:0], cells, commit_first_reg[lane*CW+:CW]
+                pushed_entries[(LANES-1)*ENTRY_W-1:0],
+                commit_cells_reg[lane*CELLS_W+:CELLS_W],
+                commit_first_reg[lane*CW+:CW]
               };
-              pushed_totals = {pushed_totals[(LANES-1)*SUM_W-1:0], running};
+              pushed_sums = {pushed_sums[(LANES-1)*LIST_SUM_W-1:0], pushed};
               pushes = pushes + 3'd1;
             end
           end
+          seq_next = seq_reg + {{(SEQ_W - 3) {1'b0}}, pushes};
+        end
 
-          // one move by the pops less the pushes, then the pushes on top
-          shift = {{(SHIFT_W - COUNT_W) {1'b0}}, pops} + LANE_SHIFT
-              - {{(SHIFT_W - 3) {1'b0}}, pushes};
-          moved = {track_reg, {LANES * ENTRY_W{1'b0}}} >> (shift * ENTRY_W);
-          moved_totals = {track_total_reg, {LANES * SUM_W{1'b0}}} >> (shift * SUM_W);
-          track_next = moved[TRACK_W-1:0];
-          track_total_next = moved_totals[TOTALS_W-1:0];
+        // Entry i of the next list is entry i + pops - pushes of this one. The
+        // move is decoded from the pops and the registered pushes, so the list
+        // waits for the pops through one select only.
+        reg [MOVES-1:0] move;
+
+        always @* begin : move_select
+          integer offset;
+          integer pushed_count;
+          integer popped_count;
+          for (offset = 0; offset < MOVES; offset = offset + 1) begin
+            move[offset] = 1'b0;
+            for (pushed_count = 0; pushed_count <= LANES; pushed_count = pushed_count + 1) begin
+              popped_count = offset + pushed_count - LANES;
+              if (popped_count >= 0 && popped_count <= ENTRIES)
+                move[offset] = move[offset] || (pushes == pushed_count[2:0] &&
+                    pops == popped_count[COUNT_W-1:0]);
+            end
+          end
+        end
+
+        // starts leave from the bottom, claims from the top
+        always @* begin : track_update
+          integer entry;
+          integer offset;
+          integer source;
+          reg [TRACK_COUNT_W-1:0] popped_entries;
+          reg [TRACK_COUNT_W-1:0] dropped_entries;
+          reg [TRACK_COUNT_W-1:0] kept;
+          reg [TRACK_INDEX_W-1:0] bottom;
+          reg [LIST_SUM_W-1:0] floor;
+          reg [LIST_SUM_W-1:0] running;
+          reg [LIST_SUM_W-1:0] fallen;
+          reg [ENTRY_W-1:0] moved;
+          reg [LIST_SUM_W-1:0] moved_total;
+
+          // one move of the list, then the pushes on top
+          for (entry = 0; entry < TRACK; entry = entry + 1) begin
+            moved = {ENTRY_W{1'b0}};
+            moved_total = {LIST_SUM_W{1'b0}};
+            for (offset = 0; offset < MOVES; offset = offset + 1) begin
+              source = entry + offset - LANES;
+              if (source >= 0 && source < TRACK && move[offset]) begin
+                moved = moved | track_reg[source*ENTRY_W+:ENTRY_W];
+                moved_total = moved_total | track_total_reg[source*LIST_SUM_W+:LIST_SUM_W];
+              end
+            end
+            track_next[entry*ENTRY_W+:ENTRY_W] = moved;
+            track_total_next[entry*LIST_SUM_W+:LIST_SUM_W] = moved_total;
+          end
+
+          // the newest entry below a full list
+          fallen = {LIST_SUM_W{1'b0}};
+          for (offset = 0; offset < MOVES; offset = offset + 1) begin
+            source = TRACK + offset - LANES;
+            if (source < TRACK && move[offset])
+              fallen = fallen | track_total_reg[source*LIST_SUM_W+:LIST_SUM_W];
+          end
+
+          popped_entries = {{(TRACK_COUNT_W - COUNT_W) {1'b0}}, pops};
+          dropped_entries = {{(TRACK_COUNT_W - 1) {1'b0}}, dropped};
+          bottom = track_count_reg[TRACK_INDEX_W-1:0] - {{(TRACK_INDEX_W - 1) {1'b0}}, 1'b1};
+          floor = dropped ? track_total_reg[bottom*LIST_SUM_W+:LIST_SUM_W] : floor_reg;
+          running = (track_count_reg - dropped_entries > popped_entries) ?
+              track_total_reg[popped_entries[TRACK_INDEX_W-1:0]*LIST_SUM_W+:LIST_SUM_W] : floor;
+          kept = track_count_reg - dropped_entries - popped_entries;
+
+          // a new region takes every entry under the window
+          if (dec_region_open[queue_index]) begin
+            kept  = {TRACK_COUNT_W{1'b0}};
+            floor = running;
+          end
+
           for (entry = 0; entry < LANES; entry = entry + 1) begin
             if (entry < pushes) begin
-              track_next[entry*ENTRY_W+:ENTRY_W]   = pushed_entries[entry*ENTRY_W+:ENTRY_W];
-              track_total_next[entry*SUM_W+:SUM_W] = pushed_totals[entry*SUM_W+:SUM_W];
+              track_next[entry*ENTRY_W+:ENTRY_W] = pushed_entries[entry*ENTRY_W+:ENTRY_W];
+              track_total_next[entry*LIST_SUM_W+:LIST_SUM_W] =
+                  running + pushed_sums[entry*LIST_SUM_W+:LIST_SUM_W];
             end
           end
 
           // the bottom entries leave a full list, the newest of them gives the floor
-          fallen = {SUM_W{1'b0}};
           track_count_next = kept + {{(TRACK_COUNT_W - 3) {1'b0}}, pushes};
           if (track_count_next > FULL_TRACK) begin
-            fallen = moved_totals[TRACK*SUM_W+:SUM_W] - floor;
-            floor = moved_totals[TRACK*SUM_W+:SUM_W];
+            floor = fallen;
             track_count_next = FULL_TRACK;
           end
           floor_next = floor;
-          track_sum_next = kept_sum + pushed - {{(TRACK_SUM_W - SUM_W) {1'b0}}, fallen};
-          seq_next = seq_reg + {{(SEQ_W - 3) {1'b0}}, pushes};
 
           // the window is the top of the list
           if (track_count_next > FULL_WINDOW) count_next = FULL_WINDOW[COUNT_W-1:0];
@@ -483,89 +587,93 @@ module sbm_occupancy #(
         // claims still owe and the eligible cells under them. A claim merges every
         // entry whose count is not below its own, so the counts never fall from
         // the oldest entry to the newest and the oldest one holds the smallest.
+        // Each entry holds the cells owed by it and every older entry, so a cover
+        // or credit paid from the oldest entry is one subtract from every total.
         always @* begin : region_update
-          integer lane;
           integer entry;
-          reg [NW-1:0] covered;
-          reg [NW-1:0] started;
-          reg [NW-1:0] claimed;
+          integer moved_by;
+          reg [SIGNED_W-1:0] paid;
+          reg [SIGNED_W-1:0] reduced[0:REGION_ENTRIES-1];
+          reg [SIGNED_W-1:0] whole;
+          reg [SIGNED_W-1:0] owed_total;
+          reg [NW-1:0] whole_total;
           reg [NW-1:0] claimed_below;
-          reg [NW-1:0] merged;
-          reg [NW-1:0] paid;
-          reg [NW-1:0] part;
-          reg [ENTRY_COUNT_W-1:0] kept;
+          reg [NW-1:0] under;
+          reg [NW-1:0] idle_below;
+          reg [NW-1:0] start_below;
+          reg [REGION_ENTRIES:0] held;
+          reg [REGION_ENTRIES-1:0] owing;
+          reg [REGION_ENTRIES*NW-1:0] totals;
+          reg [REGION_ENTRIES*NW-1:0] belows;
+          reg [REGION_ENTRIES:0] cleared;
+          reg open;
+          reg repaid;
+          reg whole_repaid;
+          reg use_whole;
+          reg idle_under;
+          reg start_under;
 
-          kept = {ENTRY_COUNT_W{1'b0}};
-          merged = {NW{1'b0}};
-          part = {NW{1'b0}};
-
-          // this cycle's claims on top, less the covered and credited cells
-          covered = {NW{1'b0}};
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            if (report_valid_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE)
-              covered = covered
-                  + {{(NW - COVERED_W) {1'b0}}, report_covered_reg[lane*COVERED_W+:COVERED_W]};
-          end
-          claimed = {{(NW - REGION_W) {1'b0}}, dec_region_cells[queue_index*REGION_W+:REGION_W]};
-          paid = covered + {{(NW - SURPLUS_W) {1'b0}}, queue_credit[queue_index*SURPLUS_W+:SURPLUS_W]};
-          beyond_next = beyond_reg - paid + claimed;
-
-          // starts lower every count
-          started = start_here ? {{(NW - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
-              {NW{1'b0}};
-          below_next = below_reg;
-          owed_next = owed_reg;
+          // covers and the straddler's cells, and the cycle's claims on top
+          paid = {{(SIGNED_W - PAID_W) {1'b0}}, queue_paid_reg[queue_index*PAID_W+:PAID_W]};
           for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
-            if (owed_reg[entry*NW+:NW] != {NW{1'b0}})
-              below_next[entry*NW+:NW] = below_reg[entry*NW+:NW] - started;
+            reduced[entry] = {1'b0, owed_total_reg[entry*NW+:NW]} - paid;
           end
+          whole = reduced[REGION_ENTRIES-1]
+              + {{(SIGNED_W - REGION_W) {1'b0}}, queue_settled[queue_index*REGION_W+:REGION_W]};
+          beyond_next = beyond_reg - paid[NW-1:0]
+              + {{(NW - REGION_W) {1'b0}}, queue_settled[queue_index*REGION_W+:REGION_W]};
 
-          // the cycle's claims merge the entries they lie under, or join the newest of a full list
+          // the cycle's claims keep the entries that lie under them, after the start
+          open = dec_region_open[queue_index];
           claimed_below = dec_queue_elig[queue_index*NW+:NW];
-          if (dec_region_open[queue_index]) begin
-            merged = claimed;
-            for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
-              if (kept == entry[ENTRY_COUNT_W-1:0] && owed_next[entry*NW+:NW] != {NW{1'b0}} &&
-                  below_next[entry*NW+:NW] < claimed_below)
-                kept = kept + {{(ENTRY_COUNT_W - 1) {1'b0}}, 1'b1};
-            end
-            for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
-              if (entry[ENTRY_COUNT_W-1:0] >= kept) merged = merged + owed_next[entry*NW+:NW];
-            end
-            if (kept == REGION_ENTRIES[ENTRY_COUNT_W-1:0]) begin
-              owed_next[(REGION_ENTRIES-1)*NW+:NW] = owed_next[(REGION_ENTRIES-1)*NW+:NW] + claimed;
-            end else begin
-              for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
-                if (entry[ENTRY_COUNT_W-1:0] == kept) begin
-                  owed_next[entry*NW+:NW]  = merged;
-                  below_next[entry*NW+:NW] = claimed_below;
-                end else if (entry[ENTRY_COUNT_W-1:0] > kept) begin
-                  owed_next[entry*NW+:NW]  = {NW{1'b0}};
-                  below_next[entry*NW+:NW] = {NW{1'b0}};
-                end
-              end
-            end
+          // both cases of the start are formed, and the start picks one
+          held[0] = 1'b1;
+          for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
+            under = below_reg[entry*NW+:NW] - head_cells;
+            idle_under = below_reg[entry*NW+:NW] < claimed_below;
+            start_under = under < claimed_below;
+            held[entry+1] = held[entry] && owing_reg[entry] && (start_here ? start_under : idle_under);
           end
 
-          // Covers and credits are paid from the oldest entry. Claims are served in
-          // decision order, so a straddler's own claim owes nothing after its cover.
+          // the merged entry and those above it owe the whole, the kept ones their own
+          whole_repaid = whole[SIGNED_W-1] || (whole == {SIGNED_W{1'b0}});
+          whole_total  = whole_repaid ? {NW{1'b0}} : whole[NW-1:0];
           for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
-            part = (owed_next[entry*NW+:NW] < paid) ? owed_next[entry*NW+:NW] : paid;
-            owed_next[entry*NW+:NW] = owed_next[entry*NW+:NW] - part;
-            paid = paid - part;
-          end
+            owed_total = reduced[entry] + {1'b0, surplus};
+            repaid = owed_total[SIGNED_W-1] || (owed_total == {SIGNED_W{1'b0}});
+            use_whole = open && (!held[entry+1] || entry == REGION_ENTRIES - 1);
+            totals[entry*NW+:NW] = use_whole ? whole_total :
+                repaid ? {NW{1'b0}} : owed_total[NW-1:0];
+            owing[entry] = (open ? held[entry] : owing_reg[entry]) &&
+                !(use_whole ? whole_repaid : repaid);
 
-          // surplus lowers every count
-          for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
-            below_next[entry*NW+:NW] = (below_next[entry*NW+:NW] > surplus) ?
-                below_next[entry*NW+:NW] - surplus : {NW{1'b0}};
+            // surplus lowers every count
+            idle_below = (below_reg[entry*NW+:NW] > surplus) ?
+                below_reg[entry*NW+:NW] - surplus : {NW{1'b0}};
+            start_below = (below_reg[entry*NW+:NW] > lowered) ?
+                below_reg[entry*NW+:NW] - lowered : {NW{1'b0}};
+            if (open && held[entry] && !held[entry+1])
+              belows[entry*NW+:NW] = (claimed_below > surplus) ? claimed_below - surplus : {NW{1'b0}};
+            else if (open && !held[entry]) belows[entry*NW+:NW] = {NW{1'b0}};
+            else if (owing_reg[entry] && start_here) belows[entry*NW+:NW] = start_below;
+            else belows[entry*NW+:NW] = idle_below;
           end
 
           // paid entries leave from the front
+          cleared[0] = 1'b1;
           for (entry = 0; entry < REGION_ENTRIES; entry = entry + 1) begin
-            if (owed_next[0+:NW] == {NW{1'b0}}) begin
-              owed_next  = owed_next >> NW;
-              below_next = below_next >> NW;
+            cleared[entry+1] = cleared[entry] && !owing[entry];
+          end
+          owed_total_next = {REGION_ENTRIES{totals[(REGION_ENTRIES-1)*NW+:NW]}};
+          below_next = {REGION_ENTRIES * NW{1'b0}};
+          owing_next = {REGION_ENTRIES{1'b0}};
+          for (moved_by = 0; moved_by <= REGION_ENTRIES; moved_by = moved_by + 1) begin
+            if (cleared[moved_by] && (moved_by == REGION_ENTRIES || !cleared[moved_by+1])) begin
+              for (entry = 0; entry + moved_by < REGION_ENTRIES; entry = entry + 1) begin
+                owed_total_next[entry*NW+:NW] = totals[(entry+moved_by)*NW+:NW];
+                below_next[entry*NW+:NW] = belows[(entry+moved_by)*NW+:NW];
+                owing_next[entry] = owing[entry+moved_by];
+              end
             end
           end
         end
@@ -573,21 +681,21 @@ module sbm_occupancy #(
         always @(posedge clk) begin
           if (!rst_n) begin
             track_count_reg <= {TRACK_COUNT_W{1'b0}};
-            track_sum_reg   <= {TRACK_SUM_W{1'b0}};
-            floor_reg       <= {SUM_W{1'b0}};
+            floor_reg       <= {LIST_SUM_W{1'b0}};
             count_reg       <= {COUNT_W{1'b0}};
             beyond_reg      <= {NW{1'b0}};
             below_reg       <= {REGION_ENTRIES * NW{1'b0}};
-            owed_reg        <= {REGION_ENTRIES * NW{1'b0}};
+            owed_total_reg  <= {REGION_ENTRIES * NW{1'b0}};
+            owing_reg       <= {REGION_ENTRIES{1'b0}};
             seq_reg         <= {SEQ_W{1'b0}};
           end else begin
             track_count_reg <= track_count_next;
-            track_sum_reg   <= track_sum_next;
             floor_reg       <= floor_next;
             count_reg       <= count_next;
             beyond_reg      <= beyond_next;
             below_reg       <= below_next;
-            owed_reg        <= owed_next;
+            owed_total_reg  <= owed_total_next;
+            owing_reg       <= owing_next;
             seq_reg         <= seq_next;
           end
         end
@@ -607,48 +715,69 @@ module sbm_occupancy #(
         // Each batch holds the eligible cells below its oldest packet. A batch
         // that finds every slot used joins the newest one, which only delays starts.
         always @* begin : named_update
-          integer lane;
           integer batch;
-          reg [2:0] reported;
-          reg [NW-1:0] started;
+          integer moved_by;
           reg [NW-1:0] left;
           reg [NW-1:0] cells;
-          reg [NW-1:0] unreported;
-          reg [NW-1:0] retired;
+          reg [NW-1:0] cells_idle;
+          reg [NW-1:0] cells_started;
+          reg [NW-1:0] idle_taken;
+          reg [NW-1:0] start_taken;
+          reg [REPORTS_W-1:0] unreported;
+          reg [REPORTS_W-1:0] retired;
+          reg [BATCHES*NW-1:0] counts;
+          reg [BATCHES*NW-1:0] belows;
+          reg [BATCHES-1:0] vacant;
+          reg [BATCHES-1:0] vacant_next;
+          reg [BATCHES:0] cleared;
           reg placed;
 
-          reported = 3'd0;
-          for (lane = 0; lane < LANES; lane = lane + 1) begin
-            if (report_named_reg[lane] && report_queue_reg[lane*QUEUE_W+:QUEUE_W] == QUEUE)
-              reported = reported + 3'd1;
-          end
-          started = start_here ? {{(NW - CELLS_W) {1'b0}}, start_cells[port*CELLS_W+:CELLS_W]} :
-              {NW{1'b0}};
           left = dec_queue_elig[queue_index*NW+:NW] - surplus;
 
-          // starts below, a straddler below, claims from the top
-          batch_count_next = batch_count_reg;
+          // starts below, a straddler below, claims from the top, with both cases of the start
           for (batch = 0; batch < BATCHES; batch = batch + 1) begin
-            cells = batch_below_reg[batch*NW+:NW];
-            cells = (cells > started) ? cells - started : {NW{1'b0}};
-            if (batch_below_reg[batch*NW+:NW] >= below_reg[0+:NW])
-              cells = (cells > surplus) ? cells - surplus : {NW{1'b0}};
+            if (batch_below_reg[batch*NW+:NW] >= below_reg[0+:NW]) begin
+              idle_taken  = surplus;
+              start_taken = lowered;
+            end else begin
+              idle_taken  = {NW{1'b0}};
+              start_taken = head_cells;
+            end
+            cells_idle = (batch_below_reg[batch*NW+:NW] > idle_taken) ?
+                batch_below_reg[batch*NW+:NW] - idle_taken : {NW{1'b0}};
+            cells_started = (batch_below_reg[batch*NW+:NW] > start_taken) ?
+                batch_below_reg[batch*NW+:NW] - start_taken : {NW{1'b0}};
+            cells = start_here ? cells_started : cells_idle;
             if (cells > left) cells = left;
-            batch_below_next[batch*NW+:NW] = cells;
+            belows[batch*NW+:NW] = cells;
           end
 
           // reports retire the oldest batches, claims of two lanes may share a cycle
-          unreported = {{(NW - 3) {1'b0}}, reported};
+          unreported = queue_named_reg[queue_index*REPORTS_W+:REPORTS_W];
+          counts = batch_count_reg;
           for (batch = 0; batch < BATCHES; batch = batch + 1) begin
-            retired = (batch_count_next[batch*NW+:NW] < unreported) ?
-                batch_count_next[batch*NW+:NW] : unreported;
-            batch_count_next[batch*NW+:NW] = batch_count_next[batch*NW+:NW] - retired;
+            vacant[batch] = (counts[batch*NW+:NW] <= {{(NW - REPORTS_W) {1'b0}}, unreported});
+            retired = (counts[batch*NW+:NW] < {{(NW - REPORTS_W) {1'b0}}, unreported}) ?
+                counts[batch*NW+:REPORTS_W] : unreported;
+            counts[batch*NW+:NW] = counts[batch*NW+:NW] - {{(NW - REPORTS_W) {1'b0}}, retired};
             unreported = unreported - retired;
           end
+
+          // emptied batches leave from the front
+          cleared[0] = 1'b1;
           for (batch = 0; batch < BATCHES; batch = batch + 1) begin
-            if (batch_count_next[0+:NW] == {NW{1'b0}}) begin
-              batch_count_next = batch_count_next >> NW;
-              batch_below_next = batch_below_next >> NW;
+            cleared[batch+1] = cleared[batch] && vacant[batch];
+          end
+          batch_count_next = {BATCHES * NW{1'b0}};
+          batch_below_next = {BATCHES * NW{1'b0}};
+          vacant_next = {BATCHES{1'b1}};
+          for (moved_by = 0; moved_by <= BATCHES; moved_by = moved_by + 1) begin
+            if (cleared[moved_by] && (moved_by == BATCHES || !cleared[moved_by+1])) begin
+              for (batch = 0; batch + moved_by < BATCHES; batch = batch + 1) begin
+                batch_count_next[batch*NW+:NW] = counts[(batch+moved_by)*NW+:NW];
+                batch_below_next[batch*NW+:NW] = belows[(batch+moved_by)*NW+:NW];
+                vacant_next[batch] = vacant[batch+moved_by];
+              end
             end
           end
 
@@ -656,7 +785,7 @@ module sbm_occupancy #(
           placed = 1'b0;
           if (pops != {COUNT_W{1'b0}}) begin
             for (batch = 0; batch < BATCHES; batch = batch + 1) begin
-              if (!placed && batch_count_next[batch*NW+:NW] == {NW{1'b0}}) begin
+              if (!placed && vacant_next[batch]) begin
                 batch_count_next[batch*NW+:NW] = {{(NW - COUNT_W) {1'b0}}, pops};
                 batch_below_next[batch*NW+:NW] = left;
                 placed = 1'b1;
@@ -682,14 +811,26 @@ module sbm_occupancy #(
         assign head_named[queue_index] = (batch_count_reg[0+:NW] != {NW{1'b0}}) &&
             (batch_below_reg[0+:NW] == {NW{1'b0}});
 
+        // each entry's own owed cells, for the bound checker
+        genvar region_index;
+        for (
+            region_index = 0; region_index < REGION_ENTRIES; region_index = region_index + 1
+        ) begin : g_region
+          if (region_index == 0) begin : g_oldest
+            assign region_owed[(queue_index*REGION_ENTRIES)*NW+:NW] = owed_total_reg[0+:NW];
+          end else begin : g_newer
+            assign region_owed[(queue_index*REGION_ENTRIES+region_index)*NW+:NW] =
+                owed_total_reg[region_index*NW+:NW] - owed_total_reg[(region_index-1)*NW+:NW];
+          end
+        end
+
         assign window[queue_index*WINDOW_W+:WINDOW_W] = track_reg[WINDOW_W-1:0];
         assign window_count[queue_index*COUNT_W+:COUNT_W] = count_reg;
         assign track_count[queue_index*TRACK_COUNT_W+:TRACK_COUNT_W] = track_count_reg;
-        assign track_sum[queue_index*TRACK_SUM_W+:TRACK_SUM_W] = track_sum_reg;
+        assign track_sum[queue_index*LIST_SUM_W+:LIST_SUM_W] = track_total_reg[0+:LIST_SUM_W] - floor_reg;
         assign beyond_open[queue_index] = (beyond_reg != {NW{1'b0}});
         assign beyond_cells[queue_index*NW+:NW] = beyond_reg;
         assign below_cells[queue_index*NW+:NW] = below_reg[0+:NW];
-        assign region_owed[queue_index*REGION_ENTRIES*NW+:REGION_ENTRIES*NW] = owed_reg;
         assign region_below[queue_index*REGION_ENTRIES*NW+:REGION_ENTRIES*NW] = below_reg;
         assign commit_seq[queue_index*SEQ_W+:SEQ_W] = seq_reg;
       end
@@ -697,7 +838,7 @@ module sbm_occupancy #(
       assign window       = {QUEUES{{WINDOW_W{1'b0}}}};
       assign window_count = {QUEUES * COUNT_W{1'b0}};
       assign track_count  = {QUEUES * TRACK_COUNT_W{1'b0}};
-      assign track_sum    = {QUEUES * TRACK_SUM_W{1'b0}};
+      assign track_sum    = {QUEUES * LIST_SUM_W{1'b0}};
       assign beyond_open  = {QUEUES{1'b0}};
       assign beyond_cells = {QLEN_BITS{1'b0}};
       assign below_cells  = {QLEN_BITS{1'b0}};
@@ -708,7 +849,7 @@ module sbm_occupancy #(
 
       // the threshold build takes no claims
       wire unused_claims = ^{dec_window_pops, dec_region_open, dec_region_cells, commit_first_reg,
-                             report_covered_reg, report_named_reg, queue_credit};
+                             queue_named_reg, queue_settled, queue_start};
     end
   endgenerate
 
@@ -732,8 +873,9 @@ module sbm_occupancy #(
 
   always @* begin : nonempty
     integer queue;
-    for (queue = 0; queue < QUEUES; queue = queue + 1)
-    nonempty_next[queue] = (elig_next[queue*NW+:NW] != {NW{1'b0}});
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      nonempty_next[queue] = (elig_next[queue*NW+:NW] != {NW{1'b0}});
+    end
   end
 
   always @(posedge clk) begin
@@ -760,31 +902,61 @@ module sbm_occupancy #(
 
   reg [       QLEN_BITS-1:0] unused;
   reg [PORTS*PORT_SUM_W-1:0] port_unused;
-  reg [         TOTAL_W-1:0] total;
+  reg [              NW-1:0] total;
+
+  // Each share comes from one subtract, and the eight shares of a port are
+  // added in carry-save form, so the port sum has one carry chain.
+  function [2*PORT_SUM_W-1:0] compress;
+    input [PORT_SUM_W-1:0] first;
+    input [PORT_SUM_W-1:0] second;
+    input [PORT_SUM_W-1:0] third;
+    reg [PORT_SUM_W-2:0] carries;
+    begin
+      carries = (first[PORT_SUM_W-2:0] & second[PORT_SUM_W-2:0])
+          | (first[PORT_SUM_W-2:0] & third[PORT_SUM_W-2:0])
+          | (second[PORT_SUM_W-2:0] & third[PORT_SUM_W-2:0]);
+      compress = {carries, 1'b0, first ^ second ^ third};
+    end
+  endfunction
 
   always @* begin : reservation_total
     integer queue;
     integer port;
-    reg [PORT_SUM_W-1:0] resv;
-    reg [PORT_SUM_W-1:0] length;
-    reg [PORT_SUM_W-1:0] share;
-    reg [PORT_SUM_W-1:0] port_sum;
+    integer pair;
+    reg [PORT_SUM_W:0] difference;
+    reg [PORT_SUM_W-1:0] shares[0:CLASSES-1];
+    reg [2*PORT_SUM_W-1:0] low;
+    reg [2*PORT_SUM_W-1:0] high;
+    reg [2*PORT_SUM_W-1:0] inner;
+    reg [2*PORT_SUM_W-1:0] outer;
+    reg [2*PORT_SUM_W-1:0] joined;
+    reg [2*PORT_SUM_W-1:0] last;
+    reg [NW-1:0] port_pairs[0:PORTS/2-1];
 
     for (port = 0; port < PORTS; port = port + 1) begin
-      port_sum = {PORT_SUM_W{1'b0}};
-      for (queue = port * CLASSES; queue < (port + 1) * CLASSES; queue = queue + 1) begin
-        resv = {{(PORT_SUM_W - RESV_W) {1'b0}}, resv_lag_reg[(queue-port*CLASSES)*RESV_W+:RESV_W]};
-        length = {{(PORT_SUM_W - NW) {1'b0}}, len_reg[queue*NW+:NW]};
-        share = (resv > length) ? resv - length : {PORT_SUM_W{1'b0}};
-        unused[queue*NW+:NW] = share[NW-1:0];
-        port_sum = port_sum + share;
+      for (queue = 0; queue < CLASSES; queue = queue + 1) begin
+        difference = {{(PORT_SUM_W + 1 - RESV_W) {1'b0}}, resv_lag_reg[queue*RESV_W+:RESV_W]}
+            - {{(PORT_SUM_W + 1 - NW) {1'b0}}, len_reg[(port*CLASSES+queue)*NW+:NW]};
+        shares[queue] = difference[PORT_SUM_W] ? {PORT_SUM_W{1'b0}} : difference[PORT_SUM_W-1:0];
+        unused[(port*CLASSES+queue)*NW+:NW] = shares[queue][NW-1:0];
       end
-      port_unused[port*PORT_SUM_W+:PORT_SUM_W] = port_sum;
+
+      // eight rows to two
+      low = compress(shares[0], shares[1], shares[2]);
+      high = compress(shares[3], shares[4], shares[5]);
+      inner = compress(low[0+:PORT_SUM_W], low[PORT_SUM_W+:PORT_SUM_W], high[0+:PORT_SUM_W]);
+      outer = compress(high[PORT_SUM_W+:PORT_SUM_W], shares[6], shares[7]);
+      joined = compress(inner[0+:PORT_SUM_W], inner[PORT_SUM_W+:PORT_SUM_W], outer[0+:PORT_SUM_W]);
+      last = compress(joined[0+:PORT_SUM_W], joined[PORT_SUM_W+:PORT_SUM_W],
+                      outer[PORT_SUM_W+:PORT_SUM_W]);
+      port_unused[port*PORT_SUM_W+:PORT_SUM_W] = last[0+:PORT_SUM_W] + last[PORT_SUM_W+:PORT_SUM_W];
     end
 
-    total = {TOTAL_W{1'b0}};
-    for (port = 0; port < PORTS; port = port + 1)
-    total = total + {{(TOTAL_W - PORT_SUM_W) {1'b0}}, port_unused_reg[port*PORT_SUM_W+:PORT_SUM_W]};
+    for (pair = 0; pair < PORTS / 2; pair = pair + 1) begin
+      port_pairs[pair] = port_unused_reg[2*pair*PORT_SUM_W+:NW]
+          + port_unused_reg[(2*pair+1)*PORT_SUM_W+:NW];
+    end
+    total = (port_pairs[0] + port_pairs[1]) + (port_pairs[2] + port_pairs[3]);
   end
 
   always @(posedge clk) begin
@@ -801,7 +973,7 @@ module sbm_occupancy #(
       port_unused_reg <= port_unused;
       unused_reg      <= unused;
       own_reg         <= unused_reg;
-      total_reg       <= total[NW-1:0];
+      total_reg       <= total;
     end
   end
 
@@ -812,7 +984,7 @@ module sbm_occupancy #(
   assign occ_resv_own     = own_reg;
   assign m_queue_nonempty = nonempty_reg;
 
-  // region entries are read only by the bound checker
-  wire unused_region = ^{region_owed, region_below};
+  // region entries and the lanes' uncovered cells are read only by the bound checker
+  wire unused_region = ^{region_owed, region_below, report_surplus_reg};
 
 endmodule
