@@ -265,7 +265,10 @@ module sbm_link_mem #(
   reg  [ SPLICES*QUEUE_W-1:0] slot_queue;
   reg  [SPLICES*TICKET_W-1:0] slot_ticket;
   wire [ SPLICES*QUEUE_W-1:0] splice_queue;
+  // the slots' tickets are watched by the checker against the registered order
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [SPLICES*TICKET_W-1:0] splice_ticket;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   wire [         SPLICES-1:0] slot_free = ~commit_busy | splice;
 
@@ -328,6 +331,33 @@ module sbm_link_mem #(
     end else begin
       commit_ticket_reg <= commit_ticket_reg + {{(TICKET_W - SLOT_W) {1'b0}}, pick_count};
     end
+  end
+
+  // Ticket order of the slots, kept as they fill instead of subtracted in the
+  // splice cycle. A filled slot is younger than every slot that it joins, and
+  // slots filled together take the picks in slot order.
+  reg [SPLICES*SPLICES-1:0] slot_older_reg;
+  reg [SPLICES*SPLICES-1:0] slot_older_next;
+
+  always @* begin : slot_order
+    integer slot_index;
+    integer other;
+    for (slot_index = 0; slot_index < SPLICES; slot_index = slot_index + 1) begin
+      for (other = 0; other < SPLICES; other = other + 1) begin
+        if (slot_take[slot_index]) begin
+          slot_older_next[slot_index*SPLICES+other] = !slot_take[other] || (other < slot_index);
+        end else if (slot_take[other]) begin
+          slot_older_next[slot_index*SPLICES+other] = 1'b0;
+        end else begin
+          slot_older_next[slot_index*SPLICES+other] = slot_older_reg[slot_index*SPLICES+other];
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (!rst_n) slot_older_reg <= {(SPLICES * SPLICES) {1'b0}};
+    else slot_older_reg <= slot_older_next;
   end
 
   assign done_take = take_pipes;
@@ -412,6 +442,7 @@ module sbm_link_mem #(
 
   // eviction walkers, one per push-out lane
   wire [  LANES*QUEUE_W-1:0] walk_queue;
+  wire [  LANES*QUEUE_W-1:0] walk_queue_next;
   wire [          LANES-1:0] walk_present;
   wire [   LANES*CELL_W-1:0] walk_head_cell;
   wire [    LANES*REC_W-1:0] walk_head_record;
@@ -484,6 +515,7 @@ module sbm_link_mem #(
           .command_first     (po_walk_first[lane*CELL_W+:CELL_W]),
           .command_seq       (po_walk_seq[lane*SEQ_W+:SEQ_W]),
           .queue             (walk_queue[lane*QUEUE_W+:QUEUE_W]),
+          .queue_next        (walk_queue_next[lane*QUEUE_W+:QUEUE_W]),
           .busy              (walk_busy[lane]),
           .tail_evicted      (walk_tail_evicted[lane]),
           .present           (walk_present[lane]),
@@ -640,8 +672,7 @@ module sbm_link_mem #(
       .REC_W      (REC_W),
       .BANK_W     (BANK_W),
       .WRITE_DEPTH(WRITE_DEPTH),
-      .SPLICES    (SPLICES),
-      .TICKET_W   (TICKET_W)
+      .SPLICES    (SPLICES)
   ) u_queues (
       .clk                (clk),
       .rst_n              (rst_n),
@@ -649,7 +680,7 @@ module sbm_link_mem #(
       .occ_start_queue    (occ_start_queue),
       .po_queue_busy      (po_queue_busy),
       .splice_valid       (commit_busy),
-      .splice_ticket      (splice_ticket),
+      .splice_older       (slot_older_reg),
       .splice             (splice),
       .splice_queue       (splice_queue),
       .splice_first_cell  (splice_first_cell),
@@ -666,6 +697,7 @@ module sbm_link_mem #(
       .unlink_succ_cell   (walk_succ_cell),
       .unlink_succ_record (walk_succ_record),
       .walk_queue         (walk_queue),
+      .walk_queue_next    (walk_queue_next),
       .walk_present       (walk_present),
       .walk_head_cell     (walk_head_cell),
       .walk_head_record   (walk_head_record),

@@ -5,8 +5,7 @@ module sbm_link_queues #(
     parameter REC_W = 34 + 4 * CELL_W,
     parameter BANK_W = `SBM_LINK_BANK_W(CELL_W),
     parameter WRITE_DEPTH = 8,
-    parameter SPLICES = 4,
-    parameter TICKET_W = 8
+    parameter SPLICES = 4
 ) (
     input wire clk,
     input wire rst_n,
@@ -16,7 +15,7 @@ module sbm_link_queues #(
     input wire [`SBM_QUEUES-1:0] po_queue_busy,
 
     input  wire [                 SPLICES-1:0] splice_valid,
-    input  wire [        SPLICES*TICKET_W-1:0] splice_ticket,
+    input  wire [         SPLICES*SPLICES-1:0] splice_older,
     output wire [                 SPLICES-1:0] splice,
     input  wire [    SPLICES*`SBM_QUEUE_W-1:0] splice_queue,
     input  wire [          SPLICES*CELL_W-1:0] splice_first_cell,
@@ -35,6 +34,7 @@ module sbm_link_queues #(
     input wire [ `SBM_PIPES*REC_W-1:0] unlink_succ_record,
 
     input  wire [`SBM_PIPES*`SBM_QUEUE_W-1:0] walk_queue,
+    input  wire [`SBM_PIPES*`SBM_QUEUE_W-1:0] walk_queue_next,
     output wire [             `SBM_PIPES-1:0] walk_present,
     output wire [      `SBM_PIPES*CELL_W-1:0] walk_head_cell,
     output wire [       `SBM_PIPES*REC_W-1:0] walk_head_record,
@@ -87,7 +87,6 @@ module sbm_link_queues #(
   localparam BANKS = 1 << BANK_W;
 
   integer i;
-  integer order;
 
   function [REC_W-1:0] set_next;
     input [REC_W-1:0] record;
@@ -325,7 +324,7 @@ module sbm_link_queues #(
   wire [        SPLICES-1:0] write_old_tail;
   wire [  SPLICES*LANES-1:0] slot_unlinked;
 
-  // at most 40 tickets are live, so the sign of the difference orders them
+  // the ticket order of the slots comes registered from their fills
   reg  [SPLICES*SPLICES-1:0] older;
   reg  [SPLICES*SPLICES-1:0] earlier;
   reg  [SPLICES*SPLICES-1:0] previous;
@@ -334,13 +333,10 @@ module sbm_link_queues #(
     integer slot_index;
     integer other;
     integer between;
-    reg [TICKET_W-1:0] age;
     for (slot_index = 0; slot_index < SPLICES; slot_index = slot_index + 1) begin
       for (other = 0; other < SPLICES; other = other + 1) begin
-        age = splice_ticket[other*TICKET_W+:TICKET_W] -
-            splice_ticket[slot_index*TICKET_W+:TICKET_W];
         older[slot_index*SPLICES+other] = (other != slot_index) && splice_valid[other] &&
-            age[TICKET_W-1];
+            splice_older[slot_index*SPLICES+other];
         earlier[slot_index*SPLICES+other] = older[slot_index*SPLICES+other] &&
             (splice_queue[other*QUEUE_W+:QUEUE_W] == splice_queue[slot_index*QUEUE_W+:QUEUE_W]);
       end
@@ -538,7 +534,79 @@ module sbm_link_queues #(
     end
   end
 
-  // queue registers: head advance, then unlink, then splice
+  // state of every queue after the head advance and the unlink of the cycle
+  reg [QUEUES-1:0] present_settled;
+  reg [QUEUES*CELL_W-1:0] head_cell_settled;
+  reg [QUEUES*REC_W-1:0] head_record_settled;
+  reg [QUEUES*CELL_W-1:0] tail_cell_settled;
+  reg [QUEUES*REC_W-1:0] tail_record_settled;
+
+  always @* begin : settled_state
+    integer queue;
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      present_settled[queue] = present_reg[queue];
+      head_cell_settled[queue*CELL_W+:CELL_W] = head_cell_reg[queue];
+      head_record_settled[queue*REC_W+:REC_W] = head_record_reg[queue*REC_W+:REC_W];
+      tail_cell_settled[queue*CELL_W+:CELL_W] = tail_cell_reg[queue];
+      tail_record_settled[queue*REC_W+:REC_W] = tail_record_reg[queue*REC_W+:REC_W];
+      if (detach_apply[queue]) begin
+        present_settled[queue] = detach_present[queue];
+        head_cell_settled[queue*CELL_W+:CELL_W] = detach_head_cell[queue*CELL_W+:CELL_W];
+        head_record_settled[queue*REC_W+:REC_W] = detach_head_record[queue*REC_W+:REC_W];
+      end
+      if (unlink_hit[queue]) begin
+        present_settled[queue] = unlink_hit_present[queue];
+        head_cell_settled[queue*CELL_W+:CELL_W] = unlink_hit_head[queue];
+        head_record_settled[queue*REC_W+:REC_W] = unlink_hit_head_record[queue*REC_W+:REC_W];
+        tail_cell_settled[queue*CELL_W+:CELL_W] = unlink_hit_tail[queue];
+        tail_record_settled[queue*REC_W+:REC_W] = unlink_hit_tail_record[queue*REC_W+:REC_W];
+      end
+    end
+  end
+
+  // next state: the splice chain of each queue in rank order, so the newest
+  // spliced packet is the tail
+  reg [QUEUES-1:0] present_next;
+  reg [QUEUES*CELL_W-1:0] head_cell_next;
+  reg [QUEUES*REC_W-1:0] head_record_next;
+  reg [QUEUES*CELL_W-1:0] tail_cell_next;
+  reg [QUEUES*REC_W-1:0] tail_record_next;
+  reg [QUEUES*SEQ_W-1:0] splice_seq_next;
+
+  always @* begin : next_state
+    integer queue;
+    integer index;
+    integer rank_order;
+    for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+      present_next[queue] = present_settled[queue];
+      head_cell_next[queue*CELL_W+:CELL_W] = head_cell_settled[queue*CELL_W+:CELL_W];
+      head_record_next[queue*REC_W+:REC_W] = head_record_settled[queue*REC_W+:REC_W];
+      tail_cell_next[queue*CELL_W+:CELL_W] = tail_cell_settled[queue*CELL_W+:CELL_W];
+      tail_record_next[queue*REC_W+:REC_W] = tail_record_settled[queue*REC_W+:REC_W];
+      splice_seq_next[queue*SEQ_W+:SEQ_W] = splice_seq_reg[queue];
+      // A lead on an empty queue is the head, and the next slot of its chain,
+      // when spliced, sets its next.
+      for (rank_order = 0; rank_order < SPLICES; rank_order = rank_order + 1) begin
+        for (index = 0; index < SPLICES; index = index + 1) begin
+          if (splice[index] && (splice_queue[index*QUEUE_W+:QUEUE_W] == queue[QUEUE_W-1:0]) &&
+              (splice_rank[index*RANK_W+:RANK_W] == rank_order[RANK_W-1:0])) begin
+            present_next[queue] = 1'b1;
+            tail_cell_next[queue*CELL_W+:CELL_W] = splice_first_cell[index*CELL_W+:CELL_W];
+            tail_record_next[queue*REC_W+:REC_W] = splice_record[index*REC_W+:REC_W];
+            splice_seq_next[queue*SEQ_W+:SEQ_W] = splice_seq[index*SEQ_W+:SEQ_W] + 1'b1;
+            if (splice_lead[index]) begin
+              head_cell_next[queue*CELL_W+:CELL_W] = splice_head[index*CELL_W+:CELL_W];
+              head_record_next[queue*REC_W+:REC_W] = splice_head_record[index*REC_W+:REC_W];
+            end
+            if (splice_follows_head[index]) begin
+              head_record_next[queue*REC_W+:REC_W] = splice_old_record[index*REC_W+:REC_W];
+            end
+          end
+        end
+      end
+    end
+  end
+
   always @(posedge clk) begin
     if (!rst_n) begin
       present_reg     <= {QUEUES{1'b0}};
@@ -547,31 +615,20 @@ module sbm_link_queues #(
       ahead_valid_reg <= {QUEUES{1'b0}};
       for (i = 0; i < QUEUES; i = i + 1) splice_seq_reg[i] <= {SEQ_W{1'b0}};
     end else begin
-      present_reg     <= (present_reg & ~detach_apply & ~unlink_hit) |
-          (detach_present & detach_apply) | (unlink_hit_present & unlink_hit);
+      present_reg <= present_next;
       pending_reg <= (pending_reg & ~detach_apply) | granted;
       // a read that meets an unlink or a walk is dropped and made again
       detach_wait_reg <= detach_grant & ~unlink_hit & keep_read;
       ahead_valid_reg <= (ahead_valid_reg | detach_wait_reg) & ~detach_apply & ~unlink_hit &
           keep_read;
-      // chains are applied in rank order, so the newest spliced packet leaves the count
-      for (order = 0; order < SPLICES; order = order + 1) begin
-        for (i = 0; i < SPLICES; i = i + 1) begin
-          if (splice[i] && (splice_rank[i*RANK_W+:RANK_W] == order[RANK_W-1:0])) begin
-            present_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= 1'b1;
-            splice_seq_reg[splice_queue[i*QUEUE_W+:QUEUE_W]] <= splice_seq[i*SEQ_W+:SEQ_W] + 1'b1;
-          end
-        end
-      end
+      for (i = 0; i < QUEUES; i = i + 1) splice_seq_reg[i] <= splice_seq_next[i*SEQ_W+:SEQ_W];
     end
   end
 
   always @(posedge clk) begin
     for (i = 0; i < QUEUES; i = i + 1) begin
-      if (detach_apply[i]) begin
-        head_cell_reg[i] <= detach_head_cell[i*CELL_W+:CELL_W];
-        head_record_reg[i*REC_W+:REC_W] <= detach_head_record[i*REC_W+:REC_W];
-      end
+      head_cell_reg[i] <= head_cell_next[i*CELL_W+:CELL_W];
+      tail_cell_reg[i] <= tail_cell_next[i*CELL_W+:CELL_W];
       if (detach_grant[i]) begin
         detach_next_reg[i] <= detach_addr[i*CELL_W+:CELL_W];
         detach_bank_reg[i] <= detach_addr[i*CELL_W+`SBM_RECORD_BANK_LSB+:BANK_W];
@@ -580,34 +637,99 @@ module sbm_link_queues #(
         ahead_record_reg[i*REC_W+:REC_W] <= detach_read_record[i*REC_W+:REC_W];
       end
     end
-    for (i = 0; i < QUEUES; i = i + 1) begin
-      if (unlink_hit[i]) begin
-        head_cell_reg[i] <= unlink_hit_head[i];
-        head_record_reg[i*REC_W+:REC_W] <= unlink_hit_head_record[i*REC_W+:REC_W];
-        tail_cell_reg[i] <= unlink_hit_tail[i];
-        tail_record_reg[i*REC_W+:REC_W] <= unlink_hit_tail_record[i*REC_W+:REC_W];
+    head_record_reg <= head_record_next;
+    tail_record_reg <= tail_record_next;
+  end
+
+  // Each walker reads its queue's registers from copies of its own, loaded
+  // with the next state of the queue that it holds in the next cycle, so the
+  // walk and its unlink start from registers rather than a choice of 64. The
+  // choice is made on the state after the head advance and the unlink, and
+  // the splices are applied to each copy as to the queue itself.
+  reg [       LANES-1:0] view_present_next;
+  reg [LANES*CELL_W-1:0] view_head_cell_next;
+  reg [ LANES*REC_W-1:0] view_head_record_next;
+  reg [LANES*CELL_W-1:0] view_tail_cell_next;
+  reg [ LANES*REC_W-1:0] view_tail_record_next;
+  reg [ LANES*SEQ_W-1:0] view_splice_seq_next;
+
+  always @* begin : views
+    integer lane_index;
+    integer queue;
+    integer index;
+    integer rank_order;
+    reg [QUEUE_W-1:0] target;
+    reg select;
+    reg present;
+    reg [CELL_W-1:0] head_cell;
+    reg [REC_W-1:0] head_record;
+    reg [CELL_W-1:0] tail_cell;
+    reg [REC_W-1:0] tail_record;
+    reg [SEQ_W-1:0] seq;
+    for (lane_index = 0; lane_index < LANES; lane_index = lane_index + 1) begin
+      target      = walk_queue_next[lane_index*QUEUE_W+:QUEUE_W];
+      present     = 1'b0;
+      head_cell   = {CELL_W{1'b0}};
+      head_record = {REC_W{1'b0}};
+      tail_cell   = {CELL_W{1'b0}};
+      tail_record = {REC_W{1'b0}};
+      seq         = {SEQ_W{1'b0}};
+      for (queue = 0; queue < QUEUES; queue = queue + 1) begin
+        select = (target == queue[QUEUE_W-1:0]);
+        present = present | (present_settled[queue] & select);
+        head_cell = head_cell | (head_cell_settled[queue*CELL_W+:CELL_W] & {CELL_W{select}});
+        head_record = head_record | (head_record_settled[queue*REC_W+:REC_W] & {REC_W{select}});
+        tail_cell = tail_cell | (tail_cell_settled[queue*CELL_W+:CELL_W] & {CELL_W{select}});
+        tail_record = tail_record | (tail_record_settled[queue*REC_W+:REC_W] & {REC_W{select}});
+        seq = seq | (splice_seq_reg[queue] & {SEQ_W{select}});
       end
-    end
-    // Chains are applied in rank order, so the newest spliced packet is the
-    // tail. A lead on an empty queue is the head, and the next slot of its
-    // chain, when spliced, sets its next.
-    for (order = 0; order < SPLICES; order = order + 1) begin
-      for (i = 0; i < SPLICES; i = i + 1) begin : splice_registers
-        reg [QUEUE_W-1:0] target;
-        target = splice_queue[i*QUEUE_W+:QUEUE_W];
-        if (splice[i] && (splice_rank[i*RANK_W+:RANK_W] == order[RANK_W-1:0])) begin
-          tail_cell_reg[target] <= splice_first_cell[i*CELL_W+:CELL_W];
-          tail_record_reg[target*REC_W+:REC_W] <= splice_record[i*REC_W+:REC_W];
-          if (splice_lead[i]) begin
-            head_cell_reg[target] <= splice_head[i*CELL_W+:CELL_W];
-            head_record_reg[target*REC_W+:REC_W] <= splice_head_record[i*REC_W+:REC_W];
-          end
-          if (splice_follows_head[i]) begin
-            head_record_reg[target*REC_W+:REC_W] <= splice_old_record[i*REC_W+:REC_W];
+      for (rank_order = 0; rank_order < SPLICES; rank_order = rank_order + 1) begin
+        for (index = 0; index < SPLICES; index = index + 1) begin
+          if (splice[index] && (splice_queue[index*QUEUE_W+:QUEUE_W] == target) &&
+              (splice_rank[index*RANK_W+:RANK_W] == rank_order[RANK_W-1:0])) begin
+            present     = 1'b1;
+            tail_cell   = splice_first_cell[index*CELL_W+:CELL_W];
+            tail_record = splice_record[index*REC_W+:REC_W];
+            seq         = splice_seq[index*SEQ_W+:SEQ_W] + 1'b1;
+            if (splice_lead[index]) begin
+              head_cell   = splice_head[index*CELL_W+:CELL_W];
+              head_record = splice_head_record[index*REC_W+:REC_W];
+            end
+            if (splice_follows_head[index]) head_record = splice_old_record[index*REC_W+:REC_W];
           end
         end
       end
+      view_present_next[lane_index] = present;
+      view_head_cell_next[lane_index*CELL_W+:CELL_W] = head_cell;
+      view_head_record_next[lane_index*REC_W+:REC_W] = head_record;
+      view_tail_cell_next[lane_index*CELL_W+:CELL_W] = tail_cell;
+      view_tail_record_next[lane_index*REC_W+:REC_W] = tail_record;
+      view_splice_seq_next[lane_index*SEQ_W+:SEQ_W] = seq;
     end
+  end
+
+  reg [       LANES-1:0] view_present_reg;
+  reg [LANES*CELL_W-1:0] view_head_cell_reg;
+  reg [ LANES*REC_W-1:0] view_head_record_reg;
+  reg [LANES*CELL_W-1:0] view_tail_cell_reg;
+  reg [ LANES*REC_W-1:0] view_tail_record_reg;
+  reg [ LANES*SEQ_W-1:0] view_splice_seq_reg;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      view_present_reg    <= {LANES{1'b0}};
+      view_splice_seq_reg <= {(LANES * SEQ_W) {1'b0}};
+    end else begin
+      view_present_reg    <= view_present_next;
+      view_splice_seq_reg <= view_splice_seq_next;
+    end
+  end
+
+  always @(posedge clk) begin
+    view_head_cell_reg   <= view_head_cell_next;
+    view_head_record_reg <= view_head_record_next;
+    view_tail_cell_reg   <= view_tail_cell_next;
+    view_tail_record_reg <= view_tail_record_next;
   end
 
   // record banks, writes in order: pred and succ of every lane, old tails
@@ -663,12 +785,12 @@ module sbm_link_queues #(
     for (lane = 0; lane < LANES; lane = lane + 1) begin : g_view
       wire [QUEUE_W-1:0] queue = walk_queue[lane*QUEUE_W+:QUEUE_W];
 
-      assign walk_present[lane] = present_reg[queue];
-      assign walk_head_cell[lane*CELL_W+:CELL_W] = head_cell_reg[queue];
-      assign walk_head_record[lane*REC_W+:REC_W] = head_record_reg[queue*REC_W+:REC_W];
-      assign walk_tail_cell[lane*CELL_W+:CELL_W] = tail_cell_reg[queue];
-      assign walk_tail_record[lane*REC_W+:REC_W] = tail_record_reg[queue*REC_W+:REC_W];
-      assign walk_splice_seq[lane*SEQ_W+:SEQ_W] = splice_seq_reg[queue];
+      assign walk_present[lane] = view_present_reg[lane];
+      assign walk_head_cell[lane*CELL_W+:CELL_W] = view_head_cell_reg[lane*CELL_W+:CELL_W];
+      assign walk_head_record[lane*REC_W+:REC_W] = view_head_record_reg[lane*REC_W+:REC_W];
+      assign walk_tail_cell[lane*CELL_W+:CELL_W] = view_tail_cell_reg[lane*CELL_W+:CELL_W];
+      assign walk_tail_record[lane*REC_W+:REC_W] = view_tail_record_reg[lane*REC_W+:REC_W];
+      assign walk_splice_seq[lane*SEQ_W+:SEQ_W] = view_splice_seq_reg[lane*SEQ_W+:SEQ_W];
       assign walk_detach_busy[lane] = pending_reg[queue] || granted[queue];
     end
   endgenerate

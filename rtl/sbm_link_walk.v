@@ -18,6 +18,7 @@ module sbm_link_walk #(
     input  wire [   `SBM_SEQ_W-1:0] command_seq,
 
     output wire [`SBM_QUEUE_W-1:0] queue,
+    output wire [`SBM_QUEUE_W-1:0] queue_next,
     output wire                    busy,
     output wire                    tail_evicted,
     input  wire                    present,
@@ -466,6 +467,9 @@ module sbm_link_walk #(
 
   assign command_ready = (state_reg == STATE_IDLE);
   assign queue = queue_reg;
+  // the queue registers are copied for the queue held in the next cycle
+  assign queue_next = !rst_n ? {QUEUE_W{1'b0}} :
+      ((state_reg == STATE_IDLE) && command_valid) ? command_queue : queue_reg;
   assign busy = (state_reg != STATE_IDLE);
 
   // The evicted tail's cells may already start a packet of another queue, so

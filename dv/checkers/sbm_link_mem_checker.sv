@@ -45,6 +45,7 @@ module sbm_link_mem_checker #(
     input logic [              3:0] splice,
     input logic [             23:0] splice_queue,
     input logic [             31:0] splice_ticket,
+    input logic [             15:0] slot_older_reg,
     input logic                     record_room
 );
 
@@ -273,6 +274,10 @@ module sbm_link_mem_checker #(
     for (genvar other = 0; other < 4; other++) begin : g_other
       if (other != slot) begin : g_pair
         wire [7:0] age = splice_ticket[other*8+:8] - splice_ticket[slot*8+:8];
+        // the order registered at the fills matches the tickets of the filled slots
+        a_slot_order :
+        assert property (commit_busy[slot] && commit_busy[other] |->
+            slot_older_reg[slot*4+other] == age[7]);
         a_splice_ticket_order :
         assert property (splice[slot] && commit_busy[other] && age[7] &&
             splice_queue[other*6+:6] == splice_queue[slot*6+:6] |-> splice[other]);
@@ -284,12 +289,25 @@ endmodule
 
 module sbm_link_queues_checker #(
     parameter CELL_W  = 16,
+    parameter REC_W   = 34 + 4 * CELL_W,
     parameter BANK_W  = 4,
     parameter SPLICES = 4
 ) (
     input logic        clk,
     input logic        rst_n,
     input logic [63:0] present_reg,
+    input logic [64*REC_W-1:0] head_record_reg,
+    input logic [64*REC_W-1:0] tail_record_reg,
+    input logic [64*CELL_W-1:0] head_cell_next,
+    input logic [64*CELL_W-1:0] tail_cell_next,
+    input logic [64*16-1:0] splice_seq_next,
+    input logic [23:0] walk_queue_next,
+    input logic [ 3:0] walk_present,
+    input logic [4*CELL_W-1:0] walk_head_cell,
+    input logic [4*REC_W-1:0] walk_head_record,
+    input logic [4*CELL_W-1:0] walk_tail_cell,
+    input logic [4*REC_W-1:0] walk_tail_record,
+    input logic [4*16-1:0] walk_splice_seq,
     input logic [63:0] pending_reg,
     input logic [63:0] lm_head_valid,
     input logic [63:0] po_queue_busy,
@@ -370,6 +388,40 @@ module sbm_link_queues_checker #(
       assert property (push[8+slot] && push[8+other] |->
           bank_of(push_cell[(8+slot)*CELL_W+:CELL_W]) != bank_of(push_cell[(8+other)*CELL_W+:CELL_W]));
     end
+  end
+
+  // Every walker's copy of its queue's registers matches them from the cycle
+  // after reset, the cells and records while the queue holds packets. A
+  // record can hold unknown bits from a read of the RAM model, so they are
+  // compared as they are.
+  logic [64*CELL_W-1:0] head_cells;
+  logic [64*CELL_W-1:0] tail_cells;
+  logic [  64*16-1:0] splice_seqs;
+
+  always @(posedge clk) begin
+    head_cells  <= head_cell_next;
+    tail_cells  <= tail_cell_next;
+    splice_seqs <= splice_seq_next;
+  end
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_view
+    wire [5:0] queue = walk_queue[lane*6+:6];
+
+    a_view_queue :
+    assert property (rst_n && $past(rst_n) |-> queue == $past(walk_queue_next[lane*6+:6]));
+    a_view_present :
+    assert property (walk_present[lane] == present_reg[queue]);
+    a_view_splice_seq :
+    assert property (rst_n && $past(rst_n) |->
+        walk_splice_seq[lane*16+:16] == splice_seqs[queue*16+:16]);
+    a_view_head :
+    assert property (rst_n && $past(rst_n) && walk_present[lane] |->
+        walk_head_cell[lane*CELL_W+:CELL_W] === head_cells[queue*CELL_W+:CELL_W] &&
+        walk_head_record[lane*REC_W+:REC_W] === head_record_reg[queue*REC_W+:REC_W]);
+    a_view_tail :
+    assert property (rst_n && $past(rst_n) && walk_present[lane] |->
+        walk_tail_cell[lane*CELL_W+:CELL_W] === tail_cells[queue*CELL_W+:CELL_W] &&
+        walk_tail_record[lane*REC_W+:REC_W] === tail_record_reg[queue*REC_W+:REC_W]);
   end
 
   // a head is offered only when it is the queue's settled oldest packet
@@ -600,6 +652,7 @@ bind sbm_link_mem sbm_link_mem_checker #(
 
 bind sbm_link_queues sbm_link_queues_checker #(
     .CELL_W (CELL_W),
+    .REC_W  (REC_W),
     .BANK_W (BANK_W),
     .SPLICES(SPLICES)
 ) u_queues_checker (.*);
