@@ -82,6 +82,7 @@ while read -r word; do
 done <"$SYNTH_LIST"
 export SYNTH_INCLUDES=$includes
 export SYNTH_PARAMETERS=${SYNTH_PARAMETERS:-}
+printf '%s\n' $SYNTH_PARAMETERS >"$out/params.txt"
 export SYNTH_DONT_USE=${SYNTH_DONT_USE:-}
 export TMPDIR=/tmp
 
@@ -107,6 +108,7 @@ for file in "$SYNTH_TOP.v" results.rpt wns.rpt tns.rpt paths.rpt paths_end.rpt e
   cells.rpt area.rpt memories.rpt reset.rpt; do
   [ -s "$out/$file" ] || missing="$missing $file"
 done
+[ -n "$(ls -A "$out/stages" 2>/dev/null)" ] || missing="$missing stages/"
 if [ -n "$missing" ]; then
   echo "synth: missing or empty in $out:$missing"
   exit 1
