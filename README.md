@@ -107,8 +107,9 @@ simulation. `make mutants` runs the mutant table of the units listed in
 `dv/mutants/units.txt`. `make coverage` runs the test list under Verilator and
 requires 90 % of the RTL's lines and branches. Outside CI, `make targets`
 measures the requirements' targets at full length, `make synth` synthesizes
-the full design, `make synth-loop` synthesizes the decision loop alone, and
-`make sim TEST=name SEED=n` runs one test. The tools and their versions are
+the full design, `make synth-loop` synthesizes the decision loop alone,
+`make pnr` lays the block out unit by unit and checks routing and timing at
+both corners (doc/layout.rst), and `make sim TEST=name SEED=n` runs one test. The tools and their versions are
 listed in [tools/README.rst](tools/README.rst). CI runs `.ci/run`, which
 installs missing packages and calls the test command.
 
@@ -132,6 +133,7 @@ installs missing packages and calls the test command.
 | Worst setup slack of paths from `rst_n`, full size | 956 ps (`csr`) to 1,742 ps (`admit`), no failing path, so the reset is not registered | `make synth` |
 | Decision loop alone, full size | -10,071 ps, 69,095 um2 (the chained loop of the present RTL) | `make synth-loop` |
 | Committed-prefix decision rule, C model | Over 1,000,000 cycles at 65,536 cells: 1.68 decisions per cycle and ingress ready 100 % with 129-byte arrivals all pushing out, 2.98 decisions per cycle at 64-byte line rate with equal ports, tied victim ports and one hot victim queue, 0.006 % inversions on the model's stress mix, every verdict within 8 cycles and every decision equal to a serial reference. Not yet in the RTL (doc/decision_loop.rst) | `make loop-model LOOP_CYCLES=1000000` |
+| Layout at 400 MHz, by unit | Routed with no unrouted net and no router violation, worst setup slack 52 ps (`pushout`) to 1,121 ps at the slow corner and worst hold slack 21 ps or more at both corners, in `csr`, `addr_tree`, `dequeue`, `stats` and `pushout` at full size. `free_cells`, `link_mem`, `admit` and `occupancy` do not pass (Known issues) | `make pnr-unit-UNIT` |
 | Cells, registers, area, full size | 2,217,768 cells, 173,110 registers, 826,148 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle, eight grants in every cycle of a measured window, sixteen cells freed in one cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 58 rows of the tested units: killed or proved equivalent, two waived | `make mutants` |
@@ -152,8 +154,9 @@ before the link builders took a beat a cycle, the dequeue ports held four
 requests, the offers lost their window limit and the commits of one queue
 were spliced several a cycle (doc/synthesis.rst gives the unit runs made
 after some of these changes, `link_mem` at -622 ps with all of them). The 1,024-cell rows of
-`make targets` were not repeated after the link memory was banked. No layout
-(`make pnr`) has been run. `make synth` builds the block unit by unit,
+`make targets` were not repeated after the link memory was banked. The layout
+rows come from `make pnr` runs of single units on the present RTL (doc/layout.rst).
+`make synth` builds the block unit by unit,
 because the whole block in one run did not fit beside other work in the
 machine's memory.
 
@@ -175,6 +178,7 @@ machine's memory.
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | CI time on two cores | `.ci/run` took 48 minutes (2,888 s) on a clean clone on an 8-core machine: the test stage about 21 minutes, formal about 12 (its longest task, `lists`, 694 s), then mutants and coverage. That is above the half-hour aim on eight cores, so a two-core machine would need well over an hour. The longest runs of the test stage (`old_head_wrap`, `reset_full_65536`, `start_claim_consecutive`, `pushout_dequeue_meeting`) have no shorter form that still reaches their case. |
-| Layout, gate-level simulation and equivalence | `make pnr`, the netlist simulation and the equivalence check of a routed netlist have not been run. |
+| Layout | `make pnr` fails. `csr`, `addr_tree`, `dequeue`, `stats` and `pushout` pass every check. `free_cells` did not route clean (3,004 router violations at the pins of its 48 register-file macros when the run was stopped), and `link_mem`, `admit` and `occupancy` have not been laid out (doc/layout.rst). |
+| Gate-level simulation and equivalence | The netlist simulation and the equivalence check of a routed netlist have not been run. |
 | Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (476 of 477) and 99.6 % of branch points (727 of 730) of the RTL, and all 36 cover points, with the runs that are not left out as adding no point (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15. The link-memory proof reaches depth 10 for walks and 11 for lists with one append pipe, 8 for splice order and 9 for chained splices with two. The walk and splice-order tasks ran to depths 11 and 9 before splices were chained, and ran past the time limit there afterwards (`formal/README.rst`). |
