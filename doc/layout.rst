@@ -49,11 +49,25 @@ Unit           Module             ``NUM_CELLS`` Other parameters
 ============== ================== ============= =====================================
 
 Note that the reduced size shrinks the buffer, the cell addresses and the
-RAM macros, but not the per-queue logic. ``occupancy`` and ``admit`` keep most
-of their gates at 4,096 cells (913,324 and 700,101 cells in synthesis, against
-875,000 and 710,000 at full size), because their size comes from the 64
-queues and the four decisions a cycle. At 4,096 cells the run and record
-banks of the link memory are still RAM macros.
+RAM macros, but not the per-queue logic. The three units keep most of their
+gates at 4,096 cells, because their size comes from the 64 queues, the four
+walks and the four decisions a cycle, so a smaller size would not bring them
+near 200,000 cells either.
+
+============== ============================ ============================
+Unit           Cells in synthesis, 4,096    Cells in synthesis, full size
+============== ============================ ============================
+``occupancy``  913,324                      875,000
+``admit``      700,101                      710,000
+``link_mem``   487,126, with 80 macros of   415,000
+               ``fakeram7_256x32``
+============== ============================ ============================
+
+At 4,096 cells the run and record banks of the link memory are still RAM
+macros, of ``fakeram7_256x32`` instead of ``fakeram7_2048x39``. The 4,096-cell
+counts of ``occupancy`` and ``admit`` come from ``make synth`` runs with the
+reduced parameters, and that of ``link_mem`` from ``make pnr-unit-link_mem``.
+The full-size counts are those of the last ``make synth`` run, rounded.
 
 Settings
 --------
@@ -169,6 +183,16 @@ edge. The run was stopped, so ``make pnr`` fails this unit. Moving the macros
 unmirrored onto the track grid of their pins left more violations (8,810
 after the third pass) and was not kept.
 
-``link_mem``, ``admit`` and ``occupancy`` have not been laid out, so they have
-no results and ``make pnr`` fails them. The last two hold 700,000 to 900,000
-cells at the reduced size.
+``link_mem`` at 4,096 cells was synthesized, placed and given its clock tree
+by ``make pnr-unit-link_mem`` (``JOBS=4``), and stopped at the start of global
+routing because the machine's memory ran short beside other work. Placement
+took 421 s and 5,223 MB, the clock tree with its repair 493 s and 6,858 MB.
+After the repair of the clock tree stage the worst setup slack at the slow
+corner was -651 ps, from ``u_queues.head_record_reg[819]`` to
+``u_queues.u_records.g_bank[6].forward_record_reg[20]``, with 27,741
+endpoints failing, so the unit would fail the setup check as it fails in
+synthesis (-597 ps in the run above).
+
+``admit`` and ``occupancy`` have not been laid out. Both hold 700,000 to
+900,000 cells at the reduced size, and ``admit`` misses the clock by about
+11 ns in synthesis. Units without results fail ``make pnr``.
