@@ -185,7 +185,8 @@ after the third pass) and was not kept.
 
 ``link_mem`` at 4,096 cells was synthesized, placed and given its clock tree
 by ``make pnr-unit-link_mem`` (``JOBS=4``), and stopped at the start of global
-routing because the machine's memory ran short beside other work. Placement
+routing, with the machine's memory short beside other work and too little
+time left for the route. Placement
 took 421 s and 5,223 MB, the clock tree with its repair 493 s and 6,858 MB.
 After the repair of the clock tree stage the worst setup slack at the slow
 corner was -651 ps, from ``u_queues.head_record_reg[819]`` to
