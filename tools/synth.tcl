@@ -25,7 +25,7 @@ read_rtl {*}$options {*}$sources
 set_design_rules -same_polarity
 
 read_sdc $::env(SYNTH_SDC)
-synthesize -profile
+synthesize -profile -stages $out/stages
 
 write_netlist $out/$top.v
 report_results > $out/results.rpt

@@ -17,3 +17,4 @@ tool-versions:
 .PHONY: tool-versions
 
 include tools/synth.mk
+include tools/gate.mk
