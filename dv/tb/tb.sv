@@ -1444,6 +1444,8 @@ module tb #(
     $finish;
   end
 
+// not in the netlist run, whose units have no internal names
+`ifndef SBM_GATE_LEVEL
   // record writes go only to cells of a packet of the writing queue
   always @(posedge clk) begin : record_writes
     int address;
@@ -1464,5 +1466,6 @@ module tb #(
       end
     end
   end
+`endif
 
 endmodule

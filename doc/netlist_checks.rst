@@ -1,0 +1,116 @@
+Saone-SBM netlist checks
+========================
+
+A release is checked on its netlists as well as on its RTL. The equivalence
+check proves each routed unit equal to its RTL, the netlist test runs one
+top-level test on the synthesized units, and the reset check starts the
+synthesized units from unknown values and requires every control output to
+be known once reset ends. ``make pnr-netlist-checks`` runs the three in turn
+and fails if any of them fails, reports no answer, misses a file or runs out
+of time. The commands are described in ``tools/README.rst``.
+
+Netlist checks
+--------------
+
+Equivalence
+~~~~~~~~~~~
+
+The block is laid out unit by unit, and each unit is checked on its own.
+``make pnr-equiv-UNIT`` reads ``build/pnr/UNIT/final.v`` (the routed netlist
+with the cells that layout added) and ``build/pnr/UNIT/synth/`` (the sources,
+the parameters and the inner stages of its synthesis). A reference is
+written from the RTL at the parameters of that synthesis, with the RAM
+macros as boxes compared at their pins, and the routed netlist is proved
+equal to it with the core clock ``clk`` listed. Registers may be merged or
+moved by synthesis, so they are not paired one to one. An unknown value of
+the RTL is left free, which means the netlist must agree with every value it
+can take. Only a proof passes. A difference, no answer within the budget of
+3,600 s per unit, or a refused input fails the check. ``make pnr-equiv``
+runs all nine units and prints the exit, wall time and peak memory of each.
+
+Netlist test
+~~~~~~~~~~~~
+
+``make gate-test`` synthesizes every unit at 1,024 cells with the libraries,
+cells not to use and constraints of ``make synth``, and simulates the RTL of
+``sbm_top``, which only wires the units together, with the unit netlists in
+place of the unit RTL. The cell models of the platform and the macro models
+of ``rtl/models/`` are used, without timing. The test is ``smoke`` of
+``dv/tests/list.tsv`` (seed 1). The testbench is built with
+``SBM_GATE_LEVEL`` defined, which leaves out its check on the link memory's
+record writes, and without the unit checkers, which look inside the units.
+The port checkers of ``sbm_top`` and the cover points stay.
+
+The netlist flops change their outputs in the time step of the clock edge.
+``dv/gate/sbm_top_gate.sv`` therefore wraps the top and delays its outputs by
+0.1 ns, so that the testbench samples the values of the ending cycle as it
+does with the RTL. ``GATE_RTL_UNITS=1`` runs the same set-up on the unit RTL.
+
+Reset from unknown values
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+``make gate-reset`` runs ``dv/gate/tb_gate_reset.sv`` on the same netlists,
+in four states with every register and macro word unknown at the start. The
+inputs are idle and ``rst_n`` is low for eight cycles. From the first cycle
+after reset to the end of the run, every cycle is checked on the falling
+edge, and an unknown or high-impedance bit of a control output is an error.
+The control outputs are:
+
+==================== ================================================
+Output               Also checked while it is high
+==================== ================================================
+``s_desc_ready``
+``m_verdict_valid``  ``m_verdict_code``, victim port and class
+``m_wr_valid``       ``m_wr_count``, ``m_wr_last``, ``m_wr_cell0``
+``s_deq_ready``
+``m_deq_valid``      ``m_deq_first``, ``m_deq_last``, ``m_deq_empty``,
+                     ``m_deq_length``, and ``m_deq_cell`` unless empty
+``m_deq_start``
+``m_queue_nonempty``
+``m_evict_valid``    ``m_evict_queue``, ``m_evict_cell``,
+                     ``m_evict_cells``
+``s_apb_pready``     ``s_apb_prdata`` in the access phase
+``s_apb_pslverr``
+``irq``
+==================== ================================================
+
+After the initialization the inputs stay idle for 64 cycles, then ``ID``,
+``STATUS`` and ``FREE_CELLS`` are read. One 64-byte descriptor to queue 0 is
+then admitted, written and dequeued, and ``FREE_CELLS`` must read 1,024
+again 300 cycles later. With ``-GRESET_CYCLES=0`` (no reset) the check
+reports the unknown outputs from the first cycle and fails, which shows that
+it sees them.
+
+Results
+-------
+
+The routed netlists are those of the layout flow at the time of the run, at
+the parameters of its ``params.txt``. Times are wall times on a shared,
+heavily loaded machine.
+
+============================ ================================ ===============================
+Check                        Result                           Measured by
+============================ ================================ ===============================
+Equivalence, ``csr``         equivalent, 8 s, 149 MB          ``make pnr-equiv-csr``
+(routed, 65,536 cells)
+Equivalence, ``stats``       equivalent, 43 s, 546 MB         ``make pnr-equiv-stats``
+(routed, 65,536 cells)
+Equivalence, ``addr_tree``   equivalent, 18 s, 373 MB         ``make pnr-equiv-addr_tree``
+(routed, 65,536 cells)
+Equivalence, ``dequeue``     equivalent, 28 s, 564 MB         ``make pnr-equiv-dequeue``
+(routed, 65,536 cells)
+Equivalence, ``csr``         equivalent, 7 s                  ``make synth-equiv-csr``
+(synthesized, 65,536 cells)
+Reset from unknown values    480 cycles checked, no unknown   ``make gate-reset``
+(1,024 cells)                control output, 15 s, 2.6 GB
+============================ ================================ ===============================
+
+The units synthesized at 1,024 cells hold 2,198,371 cells together
+(``occupancy`` 784,364, ``admit`` 638,657, ``link_mem`` 568,347, the other
+six 207,003). Their synthesis took 46 minutes with two threads, ``admit``
+25 minutes of it at a peak of 5,125 MB (``make gate-synth``).
+
+The equivalence of ``occupancy``, ``admit``, ``link_mem``, ``free_cells``
+and ``pushout`` was not run, because their routed netlists did not exist
+at the time. A deliberately changed gate in the ``csr`` netlist was reported
+not equivalent (exit 1).
