@@ -19,7 +19,7 @@ GATE_OUT = $(BUILD)/gate
 GATE_SYNTH_OUT = $(GATE_OUT)/synth
 GATE_CELL_MODELS = $(sort $(wildcard $(SYNTH_PLATFORM)/verilog/stdcell/*RVT*.v)) \
 	$(SYNTH_PLATFORM)/verilog/stdcell/empty.v
-GATE_TEST_ARGS ?= +TEST=smoke
+GATE_TEST_ARGS ?= +TEST=dr1
 GATE_SEED ?= 1
 GATE_TIMEOUT ?= 1800
 GATE_RESET_ARGS ?=
