@@ -35,8 +35,10 @@ Netlist test
 cells not to use and constraints of ``make synth``, and simulates the RTL of
 ``sbm_top``, which only wires the units together, with the unit netlists in
 place of the unit RTL. The cell models of the platform and the macro models
-of ``rtl/models/`` are used, without timing. The test is ``smoke`` of
-``dv/tests/list.tsv`` (seed 1). The testbench is built with
+of ``rtl/models/`` are used, without timing. The test is ``dr1`` of
+``dv/tests/list.tsv`` (seed 1). It fills the buffer, admits arrivals by
+pushing out stored packets, dequeues and drains the queues, and reads
+``FREE_CELLS`` over APB after each of its eight rounds. The testbench is built with
 ``SBM_GATE_LEVEL`` defined, which leaves out its check on the link memory's
 record writes, and without the unit checkers, which look inside the units.
 The port checkers of ``sbm_top`` and the cover points stay.
@@ -101,6 +103,11 @@ Equivalence, ``dequeue``     equivalent, 28 s, 564 MB         ``make pnr-equiv-d
 (routed, 65,536 cells)
 Equivalence, ``csr``         equivalent, 7 s                  ``make synth-equiv-csr``
 (synthesized, 65,536 cells)
+Netlist test, ``dr1``        passed, 103,252 checks, 163      ``make gate-test``
+(1,024 cells)                verdicts of which 4 push-outs,
+                             89 s, 4.8 GB
+Netlist test, ``smoke``      passed, 15,954 checks, 18 s,     ``make gate-test
+(1,024 cells)                2.9 GB                           GATE_TEST_ARGS=+TEST=smoke``
 Reset from unknown values    480 cycles checked, no unknown   ``make gate-reset``
 (1,024 cells)                control output, 15 s, 2.6 GB
 ============================ ================================ ===============================
