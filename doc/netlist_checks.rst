@@ -101,6 +101,8 @@ Equivalence, ``addr_tree``   equivalent, 18 s, 373 MB         ``make pnr-equiv-a
 (routed, 65,536 cells)
 Equivalence, ``dequeue``     equivalent, 28 s, 564 MB         ``make pnr-equiv-dequeue``
 (routed, 65,536 cells)
+Equivalence, ``pushout``     equivalent, 295 s, 2.5 GB        ``make pnr-equiv-pushout``
+(routed, 65,536 cells)                                        (budget 480 s)
 Equivalence, ``csr``         equivalent, 7 s                  ``make synth-equiv-csr``
 (synthesized, 65,536 cells)
 Netlist test, ``dr1``        passed, 103,252 checks, 163      ``make gate-test``
@@ -117,7 +119,7 @@ The units synthesized at 1,024 cells hold 2,198,371 cells together
 six 207,003). Their synthesis took 46 minutes with two threads, ``admit``
 25 minutes of it at a peak of 5,125 MB (``make gate-synth``).
 
-The equivalence of ``occupancy``, ``admit``, ``link_mem``, ``free_cells``
-and ``pushout`` was not run, because their routed netlists did not exist
+The equivalence of ``occupancy``, ``admit``, ``link_mem`` and
+``free_cells`` was not run, because their routed netlists did not exist
 at the time. A deliberately changed gate in the ``csr`` netlist was reported
 not equivalent (exit 1).
