@@ -90,29 +90,25 @@ The routed netlists are those of the layout flow at the time of the run, at
 the parameters of its ``params.txt``. Times are wall times on a shared,
 heavily loaded machine.
 
-============================ ================================ ===============================
-Check                        Result                           Measured by
-============================ ================================ ===============================
-Equivalence, ``csr``         equivalent, 8 s, 149 MB          ``make pnr-equiv-csr``
-(routed, 65,536 cells)
-Equivalence, ``stats``       equivalent, 43 s, 546 MB         ``make pnr-equiv-stats``
-(routed, 65,536 cells)
-Equivalence, ``addr_tree``   equivalent, 18 s, 373 MB         ``make pnr-equiv-addr_tree``
-(routed, 65,536 cells)
-Equivalence, ``dequeue``     equivalent, 28 s, 564 MB         ``make pnr-equiv-dequeue``
-(routed, 65,536 cells)
-Equivalence, ``pushout``     equivalent, 295 s, 2.5 GB        ``make pnr-equiv-pushout``
-(routed, 65,536 cells)                                        (budget 480 s)
-Equivalence, ``csr``         equivalent, 7 s                  ``make synth-equiv-csr``
-(synthesized, 65,536 cells)
-Netlist test, ``dr1``        passed, 103,252 checks, 163      ``make gate-test``
-(1,024 cells)                verdicts of which 4 push-outs,
-                             89 s, 4.8 GB
-Netlist test, ``smoke``      passed, 15,954 checks, 18 s,     ``make gate-test
-(1,024 cells)                2.9 GB                           GATE_TEST_ARGS=+TEST=smoke``
-Reset from unknown values    480 cycles checked, no unknown   ``make gate-reset``
-(1,024 cells)                control output, 15 s, 2.6 GB
-============================ ================================ ===============================
+The equivalence rows are at 65,536 cells and the simulation rows at 1,024.
+
+==================== ======================================= ==========================================
+Check                Result                                  Measured by
+==================== ======================================= ==========================================
+Routed ``csr``       equivalent, 8 s, 149 MB                 ``make pnr-equiv-csr``
+Routed ``stats``     equivalent, 43 s, 546 MB                ``make pnr-equiv-stats``
+Routed ``addr_tree`` equivalent, 18 s, 373 MB                ``make pnr-equiv-addr_tree``
+Routed ``dequeue``   equivalent, 28 s, 564 MB                ``make pnr-equiv-dequeue``
+Routed ``pushout``   equivalent, 295 s, 2.5 GB               ``make pnr-equiv-pushout`` (budget 480 s)
+Synthesized ``csr``  equivalent, 7 s                         ``make synth-equiv-csr``
+Netlist test         ``dr1`` passed, 103,252 checks, 163     ``make gate-test``
+                     verdicts of which 4 push-outs, 89 s,
+                     4.8 GB
+Netlist test         ``smoke`` passed, 15,954 checks, 18 s,  ``make gate-test GATE_TEST_ARGS=+TEST=smoke``
+                     2.9 GB
+Reset check          480 cycles checked, no unknown control  ``make gate-reset``
+                     output, 15 s, 2.6 GB
+==================== ======================================= ==========================================
 
 The units synthesized at 1,024 cells hold 2,198,371 cells together
 (``occupancy`` 784,364, ``admit`` 638,657, ``link_mem`` 568,347, the other
