@@ -18,3 +18,4 @@ tool-versions:
 
 include tools/synth.mk
 include tools/pnr.mk
+include tools/gate.mk
