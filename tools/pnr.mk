@@ -8,10 +8,13 @@ PNR_TIMEOUT ?= 14400
 FLOW_HOME ?= /opt/orfs/flow
 export FLOW_HOME
 
-# every unit, PNR_JOBS at a time; the summary fails on any unit after all have run
+# every unit, PNR_JOBS at a time, then the netlist checks; any failure fails the target after all have run
 pnr:
 	@$(MAKE) --no-print-directory -k -j $(PNR_JOBS) -O $(addprefix pnr-unit-,$(PNR_UNITS)) || true
-	@$(PNR) --summary $(PNR_OUT) $(PNR_UNITS)
+	@failed=""; \
+	$(PNR) --summary $(PNR_OUT) $(PNR_UNITS) || failed="$$failed layout"; \
+	$(MAKE) --no-print-directory pnr-netlist-checks || failed="$$failed netlist-checks"; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed"; exit 1; fi
 .PHONY: pnr
 
 pnr-unit-%:
