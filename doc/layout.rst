@@ -152,16 +152,21 @@ Path                           Contents
 Results
 -------
 
-The figures come from ``make pnr`` with ``PNR_UNITS`` restricted, on the
-present RTL, with ``JOBS=2`` and two units at a time (``csr`` alone with
-``JOBS=4``). Slack is in picoseconds after routing, cells exclude fill,
-tap and decap cells, and peak memory is the largest process of the unit.
+The figures come from ``make pnr-unit-UNIT`` runs, two units at a time with
+``JOBS=2`` (``csr`` alone). ``addr_tree``, ``dequeue`` and ``stats`` were run
+on their present RTL. ``pushout`` was run on its RTL before the registered
+claim window, and the present ``pushout`` was not laid out to its end.
+``csr`` was run on both, first row before and second row after its
+reservation room registers. Slack is in picoseconds after routing, cells
+exclude fill, tap and decap cells, and peak memory is the largest process of
+the unit.
 
 ============= ===== ======= ===== ===== ==== ==== ======== ====== ====== ====== ===== ===== ======
 Unit          Size  Cells   Setup Setup Hold Hold Unrouted Wiring Router Die    Time  Peak  Result
                             WC    BC    WC   BC   nets     faults faults (um2)  (s)   (MB)
 ============= ===== ======= ===== ===== ==== ==== ======== ====== ====== ====== ===== ===== ======
 ``csr``       65536 3,682   736   1,267 38.8 35.9 0        0      0      1,777  54    266   pass
+``csr``       65536 4,515   742   1,313 33.7 30.5 0        0      0      1,778  102   268   pass
 ``addr_tree`` 65536 16,874  945   1,444 23.3 21.1 0        0      0      5,838  125   409   pass
 ``dequeue``   65536 38,500  1,121 1,591 50.7 22.3 0        0      0      20,331 214   752   pass
 ``stats``     65536 34,574  977   1,571 87.9 40.0 0        0      0      10,843 198   596   pass
@@ -194,6 +199,15 @@ corner was -651 ps, from ``u_queues.head_record_reg[819]`` to
 endpoints failing, so the unit would fail the setup check as it fails in
 synthesis (-597 ps in the run above).
 
-``admit`` and ``occupancy`` have not been laid out. Both hold 700,000 to
-900,000 cells at the reduced size, and ``admit`` misses the clock by about
-11 ns in synthesis. Units without results fail ``make pnr``.
+``occupancy`` and ``admit`` were laid out at 4,096 cells on the RTL before
+their last timing changes, one at a time with ``PNR_CORES`` 3 and 4.
+``occupancy`` (913,324 cells in synthesis, 1,332,858 after the flow's
+repairs) routed with no unrouted net, no wiring fault and no router
+violation, but missed setup by 494 ps at the slow corner (-2,624,911 ps
+total) and hold by 35 ps at the slow corner and 74 ps at the fast corner. The
+run took 7,301 s and 14,398 MB. ``admit`` (700,101 cells) reached -14,060 ps
+of setup slack at the slow corner after the repair of its clock tree stage,
+and its detailed route ended with exit 2 and 4,287 violations after 3,420 s
+and 13,513 MB, so no check of the routed design ran. Neither unit was laid
+out again after its RTL changed (doc/synthesis.rst gives the synthesis of the
+present RTL). Every unit without a passing result fails ``make pnr``.

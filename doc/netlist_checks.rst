@@ -88,7 +88,11 @@ Results
 
 The routed netlists are those of the layout flow at the time of the run, at
 the parameters of its ``params.txt``. Times are wall times on a shared,
-heavily loaded machine.
+heavily loaded machine. Every run below was made on the RTL before the timing
+changes of ``admit``, ``occupancy``, ``link_mem``, ``pushout``,
+``free_cells`` and ``csr``, and none was repeated on the present RTL.
+``free_cells``, ``link_mem``, ``admit`` and ``occupancy`` have no routed
+netlist, so ``make pnr-equiv`` fails for them.
 
 The equivalence rows are at 65,536 cells and the simulation rows at 1,024.
 

@@ -662,3 +662,31 @@ Peak memory            4,198 MB                       3,551 MB
 The first column is the ``make synth`` run of the tables above, the second
 one run of ``make synth-unit-admit`` with the same settings.
 
+Occupancy and link memory
+-------------------------
+
+``occupancy`` now keeps per-queue report registers, decides the answers to
+starts per queue, holds its region entries as running totals and forms the
+tracked sum from the list totals. In ``link_mem`` each walker reads its own
+copy of its queue's registers, and the slot order of a cycle's splices is
+kept from the fills. Each unit was synthesized alone with
+``make synth-unit-UNIT SYNTH_THREADS=2`` on the present RTL, and the figures
+before are those of a ``make synth`` run of the earlier RTL with the same settings.
+
+============== ====== =========== ============= ========== ========= =========
+Unit           RTL    Worst slack Total neg.    Cells      Registers Area
+                      (ps)        slack (ps)                         (um2)
+============== ====== =========== ============= ========== ========= =========
+``occupancy``  before -1,518      -20,866,795   1,124,468  96,637    135,883
+``occupancy``  after  -386        -1,003,155    1,028,826  99,329    143,605
+``link_mem``   before -586        -10,860,884   591,999    48,419    615,818
+``link_mem``   after  -431        -1,832,790    610,151    49,379    617,712
+============== ====== =========== ============= ========== ========= =========
+
+The worst paths of ``occupancy`` now start at input ``dec_region_cells`` and
+end in the window entries (``g_windows.g_queue[*].below_reg``, 34 levels,
+18,337 endpoints from the ports), with the register paths into the windows at
+-242 ps. Those of ``link_mem`` start at a walker's state and end in the
+forward record registers of the record banks (47 levels), and the paths
+inside ``u_queues`` miss by up to 357 ps. Neither unit meets the clock.
+

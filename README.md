@@ -118,7 +118,7 @@ installs missing packages and calls the test command.
 | Figure | Value | Measured by |
 |---|---|---|
 | Verdict latency | exactly 4 cycles on each of 23,328 verdicts (limit 8) | `make test` (`target_stress_mix_short`), and asserted in every run |
-| Priority inversions, three-class stress mix | 1.08 % of 4,279 push-outs (46 of 11,496 evicted packets that exact LQD would not evict) over 100,000 cycles at 1,024 cells, 93.0 % of arrivals meeting a full buffer (target 0.5 %, missed). Policy drops that exact LQD admits or pushes out 0.14 % of push-outs | `make test` (`target_stress_mix_short`, a listed known failure) |
+| Priority inversions, three-class stress mix | 0.50 % of 4,367 push-outs (22 evicted packets that exact LQD would not evict, 0.5038 %) over 100,000 cycles at 1,024 cells (target 0.5 %, missed) | `make test` (`target_stress_mix_short`, a listed known failure) |
 | Priority inversions, stress mix at full size | 14.74 % of 28,548 push-outs (4,208 of 85,228 evicted packets that exact LQD would not evict) over 1,000,000 cycles at 65,536 cells, 73.7 % of arrivals meeting a full buffer (target 0.5 %, missed). No victim deviation, surplus evictions 9.80 % and deviating drops 3.08 % of push-outs, one run of 730 s | `make targets` (`target_stress_mix_full`) |
 | Priority inversions, older three-class mix | 0.00 % of 562 push-outs (none of 1,517 evicted packets) over 20,000 cycles at 1,024 cells (target 0.5 %) | `make test` (`target_inversions_short`) |
 | Ingress ready, 129-byte push-out load | 16.01 % of 8,000 cycles at 1,024 cells, 99.2 % of arrivals pushing out (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
@@ -129,12 +129,12 @@ installs missing packages and calls the test command.
 | Fragmentation overhead | skewed 0.0 % of 10,304 arrivals and uniform 0.0 % of 7,436, over 60 bursts at 1,024 cells with 98.1 % and 96.0 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
 | Throughput against the ideal model, full size | 0.86 % short of the ideal model over 1,000,000 cycles at 65,536 cells (1,137,278 cells delivered against 1,147,158; target within 1 % either way), run before unlinks were applied several a cycle | `make targets` (`target_throughput_full`) |
 | Fragmentation overhead, full size | uniform 0.0000 % of 164,912 arrivals (target 0.5 %), skewed 0.0000 % of 308,812 and Zipfian 0.0000 % of 186,212 (target 0.2 %), each over 3,000 bursts at 65,536 cells with 53.1 %, 82.4 % and 63.8 % of arrivals meeting a full buffer, run before unlinks were applied several a cycle | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
-| Worst setup slack at 400 MHz, full size, by unit | -11,491 ps in the decision loop (`admit`), -673 ps `occupancy`, -406 ps `link_mem`, -24 ps `free_cells`. The other five units meet the clock, `pushout` by 136 ps | `make synth` |
+| Worst setup slack at 400 MHz, full size, by unit | -9,477 ps in the decision loop (`admit`), -431 ps `link_mem`, -386 ps `occupancy`. The other six units meet the clock: `free_cells` by 58 ps, `pushout` 286 ps, `stats` 311 ps, `addr_tree` 431 ps, `csr` 524 ps, `dequeue` 976 ps | `make synth-unit-UNIT`, one unit a run (doc/synthesis.rst) |
 | Worst setup slack of paths from `rst_n`, full size | 956 ps (`csr`) to 1,742 ps (`admit`), no failing path, so the reset is not registered | `make synth` |
-| Decision loop alone, full size | -10,071 ps, 69,095 um2 (the chained loop of the present RTL) | `make synth-loop` |
+| Decision loop alone, full size | -8,584 ps, 233 logic levels, 66,743 um2 | `make synth-loop` |
 | Committed-prefix decision rule, C model | Over 1,000,000 cycles at 65,536 cells: 1.68 decisions per cycle and ingress ready 100 % with 129-byte arrivals all pushing out, 2.98 decisions per cycle at 64-byte line rate with equal ports, tied victim ports and one hot victim queue, 0.006 % inversions on the model's stress mix, every verdict within 8 cycles and every decision equal to a serial reference. Not yet in the RTL (doc/decision_loop.rst) | `make loop-model LOOP_CYCLES=1000000` |
-| Layout at 400 MHz, by unit | Routed with no unrouted net and no router violation, worst setup slack 52 ps (`pushout`) to 1,121 ps at the slow corner and worst hold slack 21 ps or more at both corners, in `csr`, `addr_tree`, `dequeue`, `stats` and `pushout` at full size. `free_cells`, `link_mem`, `admit` and `occupancy` do not pass (Known issues) | `make pnr-unit-UNIT` |
-| Cells, registers, area, full size | 2,217,768 cells, 173,110 registers, 826,148 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole) | `make synth` |
+| Layout at 400 MHz, by unit | Routed with no unrouted net and no router violation, worst setup slack 742 ps (`csr`) to 1,121 ps at the slow corner and worst hold slack 21 ps or more at both corners, in `csr`, `addr_tree`, `dequeue` and `stats` at full size. `pushout`, `free_cells`, `link_mem`, `admit` and `occupancy` do not pass or were not laid out on the present RTL (Known issues, doc/layout.rst) | `make pnr-unit-UNIT` |
+| Cells, registers, area, full size | 2,217,768 cells, 173,110 registers, 826,148 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole), from a run before the timing changes of `admit`, `occupancy`, `link_mem`, `pushout`, `free_cells` and `csr` (their own runs are in doc/synthesis.rst) | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle, eight grants in every cycle of a measured window, sixteen cells freed in one cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 58 rows of the tested units: killed or proved equivalent, two waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, chained splices of one queue, walks on four lanes, head records and links (depths 10 and 11 with one append pipe, 8 and 9 with two) | `make formal` |
@@ -155,7 +155,7 @@ requests, the offers lost their window limit and the commits of one queue
 were spliced several a cycle (doc/synthesis.rst gives the unit runs made
 after some of these changes, `link_mem` at -622 ps with all of them). The 1,024-cell rows of
 `make targets` were not repeated after the link memory was banked. The layout
-rows come from `make pnr` runs of single units on the present RTL (doc/layout.rst).
+rows come from `make pnr-unit-UNIT` runs of single units, on the RTL that doc/layout.rst names for each.
 `make synth` builds the block unit by unit,
 because the whole block in one run did not fit beside other work in the
 machine's memory.
@@ -164,11 +164,11 @@ machine's memory.
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz missed by 11.5 ns | Synthesized unit by unit, the decision loop (`admit`) misses the clock by 11,491 ps, and `occupancy`, `link_mem` and `free_cells` by 673, 406 and 24 ps (doc/synthesis.rst). With `rst_n` declared a false path, the same RTL missed by 10,587, 745 and 639 ps and `free_cells` met the clock. In the DT build `admit` misses by 1,949 ps (2,061 ps with the false path), on the paths from the queue lengths to the corrected port lengths (`make synth-unit-admit SYNTH_PARAMETERS_admit="NUM_CELLS=65536 PUSHOUT=0 READ_LATENCY=4"`), so its plain chain does not meet the clock either. A pipelined `occupancy` closed its register paths but left the unit at -823 ps and was not kept. The four decisions of a cycle are still a chain, now of narrow changes between arrivals. Partial carry-select structures reached at best -9,330 ps on the loop alone for 50 % more area and were not kept. The committed-prefix loop that replaces it has its rule and a cycle-level C model (doc/decision_loop.rst, `make loop-model`), reviewed (CP-1 to CP-8), but no RTL in the block (design review DR-8, DR-11, DR-20). |
+| Timing at 400 MHz missed by 9.5 ns | Synthesized unit by unit at full size, the decision loop (`admit`) misses the clock by 9,477 ps, `link_mem` by 431 ps and `occupancy` by 386 ps (doc/synthesis.rst). The specification decides the four arrivals of a cycle in pipe order, each on the state left by the one before, so the loop is a one-cycle recurrence of four exact decisions that cannot be pipelined without changing the timing at the ports. Its steps now find window stops by compares and form per-port sums before the victim pick (-11,491 ps before, -8,584 ps for the loop alone). In `link_mem` the worst paths run from a walker's state through the unlink and splice decision into the forward record registers of the record banks, and in `occupancy` from the decision's region cells (input `dec_region_cells`, behind its 500 ps port budget) into the window entries. In the DT build `admit` missed by 1,949 ps before these changes and was not run again. The committed-prefix loop (doc/decision_loop.rst, `make loop-model`) would change the interface timing and has no RTL in the block (design review DR-8, DR-11, DR-20). |
 | Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `reset_lanes` and `four_queue_claims` fail and are listed in `dv/tests/known_issues.tsv`. In `four_queue_claims` the four lanes fall into two pairs one cycle apart after the interior runs of two walkers' first walks meet on one link RAM bank, so the eight-cell round never has events of the four queues in one cycle. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
-| Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The stress mix gives 14.74 % at 65,536 cells and 1.08 % at 1,024 cells (target 0.5 %), and `target_stress_mix_short` fails and is listed in `dv/tests/known_issues.tsv`. The older mix gives 0.00 %. Every push-out takes the victim port and class of exact LQD, and 25 of the 46 in the stress mix are evictions that a straddler's uncovered cells, free at once in exact LQD and held by the block until the straddler's report, would have avoided. All 46 come in the phase with two tied victim ports, and the cause of the other 21 was not traced. |
+| Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The stress mix gives 14.74 % at 65,536 cells and 0.50 % at 1,024 cells (22 of 4,367 push-outs, 0.5038 %) (target 0.5 %), and `target_stress_mix_short` fails and is listed in `dv/tests/known_issues.tsv`. The older mix gives 0.00 %. The 1,024-cell run gave 1.08 % (46 of 4,279) before the decision steps were restructured, with the same victim choices as exact LQD; where the 22 inversions of the present run fall was not traced. |
 | Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
 | Loose eviction deadline | `EVICT_WINDOW` is 608,856 + 15,080 × (`NUM_CELLS` − 1) cycles (16,035,696 at 1,024 cells), derived in doc/design.rst, while the longest time seen from a verdict to its claim's last event is 315 cycles (`lanes_random`). Most of it is the beyond-only search from the tail. A walk's successor read and the push-out free port take turns with the unlinks and pops they meet, so both waits are bounded, and checker assertions hold them to their terms. The model checks the deadline at the ports and two checker assertions check it per claim record and lane, but at the stated value neither can fire within a test's length. |
@@ -178,7 +178,7 @@ machine's memory.
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | CI time on two cores | `.ci/run` took 48 minutes (2,888 s) on a clean clone on an 8-core machine: the test stage about 21 minutes, formal about 12 (its longest task, `lists`, 694 s), then mutants and coverage. That is above the half-hour aim on eight cores, so a two-core machine would need well over an hour. The longest runs of the test stage (`old_head_wrap`, `reset_full_65536`, `start_claim_consecutive`, `pushout_dequeue_meeting`) have no shorter form that still reaches their case. |
-| Layout | `make pnr` fails. `csr`, `addr_tree`, `dequeue`, `stats` and `pushout` pass every check. `free_cells` did not route clean (3,004 router violations at the pins of its 48 register-file macros when the run was stopped), `link_mem` was stopped after its clock tree at -651 ps of setup slack, and `admit` and `occupancy` have not been laid out (doc/layout.rst). |
-| Gate-level simulation and equivalence | The netlist simulation and the equivalence check of a routed netlist have not been run. |
+| Layout | `make pnr` fails. `csr` (present RTL), `addr_tree`, `dequeue` and `stats` pass every check. `pushout` passed on the RTL before its last change (52 ps of setup slack) and was not run again to its end. `free_cells` did not route clean on the RTL before its last change (3,004 router violations at the pins of its 48 register-file macros when the run was stopped). `link_mem` at 4,096 cells was stopped after its clock tree at -651 ps of setup slack. `occupancy` at 4,096 cells routed with no violation on the RTL before its last change but missed setup by 494 ps and hold by 35 ps (slow corner) and 74 ps (fast corner). `admit` at 4,096 cells ended in the detailed route with 4,287 router violations, at -14,060 ps of setup slack after the clock tree, also on the earlier RTL (doc/layout.rst). |
+| Netlist checks not run on the present RTL | The routed netlists of `csr`, `stats`, `addr_tree`, `dequeue` and `pushout` were proved equal to their RTL, and the netlist test (`dr1`) and the reset check from X passed, on the RTL before the timing changes of `admit`, `occupancy`, `link_mem`, `pushout`, `free_cells` and `csr`. They were not run again, and the four units without a routed netlist have no equivalence result (doc/netlist_checks.rst). |
 | Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (476 of 477) and 99.6 % of branch points (727 of 730) of the RTL, and all 36 cover points, with the runs that are not left out as adding no point (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15. The link-memory proof reaches depth 10 for walks and 11 for lists with one append pipe, 8 for splice order and 9 for chained splices with two. The walk and splice-order tasks ran to depths 11 and 9 before splices were chained, and ran past the time limit there afterwards (`formal/README.rst`). |
