@@ -154,10 +154,10 @@ Results
 
 The figures come from ``make pnr-unit-UNIT`` runs, two units at a time with
 ``JOBS=2`` (``csr`` alone). ``addr_tree``, ``dequeue`` and ``stats`` were run
-on their present RTL. ``pushout`` was run on its RTL before the registered
-claim window, and the present ``pushout`` was not laid out to its end.
-``csr`` was run on both, first row before and second row after its
-reservation room registers. Slack is in picoseconds after routing, cells
+on their present RTL. ``pushout`` and ``csr`` were run on both, the first row
+before and the second after their last timing changes (the registered claim
+window, the reservation room registers), the second rows with
+``PNR_CORES`` 2 and 1 beside other work. Slack is in picoseconds after routing, cells
 exclude fill, tap and decap cells, and peak memory is the largest process of
 the unit.
 
@@ -171,11 +171,12 @@ Unit          Size  Cells   Setup Setup Hold Hold Unrouted Wiring Router Die    
 ``dequeue``   65536 38,500  1,121 1,591 50.7 22.3 0        0      0      20,331 214   752   pass
 ``stats``     65536 34,574  977   1,571 87.9 40.0 0        0      0      10,843 198   596   pass
 ``pushout``   65536 185,764 52.1  1,004 74.3 33.1 0        0      0      47,286 1,506 2,608 pass
+``pushout``   65536 188,446 190   1,067 73.6 31.0 0        0      0      51,301 748   2,770 pass
 ============= ===== ======= ===== ===== ==== ==== ======== ====== ====== ====== ===== ===== ======
 
 None of these units has a macro, and their total negative slack is zero at
-both corners. The worst setup path of ``pushout`` runs from
-``head_select_reg[4]`` to port ``po_walk_valid[3]`` at the slow corner.
+both corners. The worst setup path of the present ``pushout`` runs from
+``count_reg[3]`` to port ``po_walk_seq[60]`` at the slow corner.
 
 Not yet passing or not run
 --------------------------

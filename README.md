@@ -133,7 +133,7 @@ installs missing packages and calls the test command.
 | Worst setup slack of paths from `rst_n`, full size | 956 ps (`csr`) to 1,742 ps (`admit`), no failing path, so the reset is not registered | `make synth` |
 | Decision loop alone, full size | -8,584 ps, 233 logic levels, 66,743 um2 | `make synth-loop` |
 | Committed-prefix decision rule, C model | Over 1,000,000 cycles at 65,536 cells: 1.68 decisions per cycle and ingress ready 100 % with 129-byte arrivals all pushing out, 2.98 decisions per cycle at 64-byte line rate with equal ports, tied victim ports and one hot victim queue, 0.006 % inversions on the model's stress mix, every verdict within 8 cycles and every decision equal to a serial reference. Not yet in the RTL (doc/decision_loop.rst) | `make loop-model LOOP_CYCLES=1000000` |
-| Layout at 400 MHz, by unit | Routed with no unrouted net and no router violation, worst setup slack 742 ps (`csr`) to 1,121 ps at the slow corner and worst hold slack 21 ps or more at both corners, in `csr`, `addr_tree`, `dequeue` and `stats` at full size. `pushout`, `free_cells`, `link_mem`, `admit` and `occupancy` do not pass or were not laid out on the present RTL (Known issues, doc/layout.rst) | `make pnr-unit-UNIT` |
+| Layout at 400 MHz, by unit | Routed with no unrouted net and no router violation, worst setup slack 190 ps (`pushout`) to 1,121 ps at the slow corner and worst hold slack 21 ps or more at both corners, in `csr`, `addr_tree`, `dequeue`, `stats` and `pushout` at full size. `free_cells`, `link_mem`, `admit` and `occupancy` do not pass or were not laid out on the present RTL (Known issues, doc/layout.rst) | `make pnr-unit-UNIT` |
 | Cells, registers, area, full size | 2,217,768 cells, 173,110 registers, 826,148 um2 over the nine units, of which 549,826 um2 in 208 RAM macros (176 in the block as a whole), from a run before the timing changes of `admit`, `occupancy`, `link_mem`, `pushout`, `free_cells` and `csr` (their own runs are in doc/synthesis.rst) | `make synth` |
 | Free-cell manager rates | 8.00 allocations and up to 27.2 freed cells per cycle, eight grants in every cycle of a measured window, sixteen cells freed in one cycle | `make sim TEST=unit_free_cells` (4,096 cells) |
 | Mutants | 58 rows of the tested units: killed or proved equivalent, two waived | `make mutants` |
@@ -178,7 +178,7 @@ machine's memory.
 | Run entry fields unused | Run entries link only the runs of one packet, forward, so the run entry's `prev` and `prev2` fields are never read, and synthesis removes the macros that would hold them. |
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | CI time on two cores | `.ci/run` took 48 minutes (2,888 s) on a clean clone on an 8-core machine: the test stage about 21 minutes, formal about 12 (its longest task, `lists`, 694 s), then mutants and coverage. That is above the half-hour aim on eight cores, so a two-core machine would need well over an hour. The longest runs of the test stage (`old_head_wrap`, `reset_full_65536`, `start_claim_consecutive`, `pushout_dequeue_meeting`) have no shorter form that still reaches their case. |
-| Layout | `make pnr` fails. `csr` (present RTL), `addr_tree`, `dequeue` and `stats` pass every check. `pushout` passed on the RTL before its last change (52 ps of setup slack) and was not run again to its end. `free_cells` did not route clean on the RTL before its last change (3,004 router violations at the pins of its 48 register-file macros when the run was stopped). `link_mem` at 4,096 cells was stopped after its clock tree at -651 ps of setup slack. `occupancy` at 4,096 cells routed with no violation on the RTL before its last change but missed setup by 494 ps and hold by 35 ps (slow corner) and 74 ps (fast corner). `admit` at 4,096 cells ended in the detailed route with 4,287 router violations, at -14,060 ps of setup slack after the clock tree, also on the earlier RTL (doc/layout.rst). |
+| Layout | `make pnr` fails. `csr`, `addr_tree`, `dequeue`, `stats` and `pushout` pass every check on the present RTL. `free_cells` did not route clean on the RTL before its last change (3,004 router violations at the pins of its 48 register-file macros when the run was stopped). `link_mem` at 4,096 cells was stopped after its clock tree at -651 ps of setup slack. `occupancy` at 4,096 cells routed with no violation on the RTL before its last change but missed setup by 494 ps and hold by 35 ps (slow corner) and 74 ps (fast corner). `admit` at 4,096 cells ended in the detailed route with 4,287 router violations, at -14,060 ps of setup slack after the clock tree, also on the earlier RTL (doc/layout.rst). |
 | Netlist checks not run on the present RTL | The routed netlists of `csr`, `stats`, `addr_tree`, `dequeue` and `pushout` were proved equal to their RTL, and the netlist test (`dr1`) and the reset check from X passed, on the RTL before the timing changes of `admit`, `occupancy`, `link_mem`, `pushout`, `free_cells` and `csr`. They were not run again, and the four units without a routed netlist have no equivalence result (doc/netlist_checks.rst). |
 | Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (476 of 477) and 99.6 % of branch points (727 of 730) of the RTL, and all 36 cover points, with the runs that are not left out as adding no point (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15. The link-memory proof reaches depth 10 for walks and 11 for lists with one append pipe, 8 for splice order and 9 for chained splices with two. The walk and splice-order tasks ran to depths 11 and 9 before splices were chained, and ran past the time limit there afterwards (`formal/README.rst`). |
