@@ -90,7 +90,10 @@ The routed netlists are those of the layout flow at the time of the run, at
 the parameters of its ``params.txt``. Times are wall times on a shared,
 heavily loaded machine. Every run below was made on the RTL before the timing
 changes of ``admit``, ``occupancy``, ``link_mem``, ``pushout``,
-``free_cells`` and ``csr``, and none was repeated on the present RTL.
+``free_cells`` and ``csr``. On the present RTL the routed netlists of ``csr``
+(3 s, 164 MB) and ``pushout`` (113 s, 2,544 MB) were proved equal to their
+RTL again by ``make pnr-equiv-UNIT``, and the netlist test and the reset
+check were not repeated.
 ``free_cells``, ``link_mem``, ``admit`` and ``occupancy`` have no routed
 netlist, so ``make pnr-equiv`` fails for them.
 

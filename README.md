@@ -179,6 +179,6 @@ machine's memory.
 | Runs hold one packet | The run format can hold the end of one packet and the start of the next, but the run builder closes a run at every packet end. |
 | CI time on two cores | `.ci/run` took 48 minutes (2,888 s) on a clean clone on an 8-core machine: the test stage about 21 minutes, formal about 12 (its longest task, `lists`, 694 s), then mutants and coverage. That is above the half-hour aim on eight cores, so a two-core machine would need well over an hour. The longest runs of the test stage (`old_head_wrap`, `reset_full_65536`, `start_claim_consecutive`, `pushout_dequeue_meeting`) have no shorter form that still reaches their case. |
 | Layout | `make pnr` fails. `csr`, `addr_tree`, `dequeue`, `stats` and `pushout` pass every check on the present RTL. `free_cells` did not route clean on the RTL before its last change (3,004 router violations at the pins of its 48 register-file macros when the run was stopped). `link_mem` at 4,096 cells was stopped after its clock tree at -651 ps of setup slack. `occupancy` at 4,096 cells routed with no violation on the RTL before its last change but missed setup by 494 ps and hold by 35 ps (slow corner) and 74 ps (fast corner). `admit` at 4,096 cells ended in the detailed route with 4,287 router violations, at -14,060 ps of setup slack after the clock tree, also on the earlier RTL (doc/layout.rst). |
-| Netlist checks not run on the present RTL | The routed netlists of `csr`, `stats`, `addr_tree`, `dequeue` and `pushout` were proved equal to their RTL, and the netlist test (`dr1`) and the reset check from X passed, on the RTL before the timing changes of `admit`, `occupancy`, `link_mem`, `pushout`, `free_cells` and `csr`. They were not run again, and the four units without a routed netlist have no equivalence result (doc/netlist_checks.rst). |
+| Netlist checks not run on the present RTL | The routed netlists of `csr`, `stats`, `addr_tree`, `dequeue` and `pushout` are proved equal to their RTL (`csr` and `pushout` on the present RTL). The netlist test (`dr1`) and the reset check from X passed on the RTL before the timing changes of `admit`, `occupancy`, `link_mem`, `pushout`, `free_cells` and `csr` and were not run again, and the four units without a routed netlist have no equivalence result (doc/netlist_checks.rst). |
 | Coverage points | Verilator's line points are blocks of statements, so a high share of them is weaker than it reads. `make coverage` reaches 99.8 % of line points (476 of 477) and 99.6 % of branch points (727 of 730) of the RTL, and all 36 cover points, with the runs that are not left out as adding no point (dv/coverage/README.rst). |
 | Bounded proofs are shallow | The free-cell proof reaches depths 11 and 15. The link-memory proof reaches depth 10 for walks and 11 for lists with one append pipe, 8 for splice order and 9 for chained splices with two. The walk and splice-order tasks ran to depths 11 and 9 before splices were chained, and ran past the time limit there afterwards (`formal/README.rst`). |
