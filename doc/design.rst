@@ -791,8 +791,8 @@ straddler. The head is hidden for the reasons below.
   after the other gives ``L <= 20 x 32 + 40 x 30 = 1,840``. The bounds below
   and ``SBM_START_SPLICE_BOUND`` use 1,875, which covers it. This bound counts
   the builders in series. They run side by side, and the longest splice
-  measured in the top-level tests run on this design (``make sim``) came 92
-  cycles after the last beat, in ``lanes_random_seed2``.
+  measured in the runs of ``make test`` came 86 cycles after the last beat,
+  in ``lanes_random_seed2``.
 * Walks ``W``. While a walk is on the queue, ``po_queue_busy`` hides the
   head until the walk's unlink. A start of the queue waits for the walk in
   progress, and a queued walk waits for the start. A head that is named by a

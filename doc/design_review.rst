@@ -89,7 +89,7 @@ First review
      - high
      - Four event lanes at the ports, one per walker. The four claims of one
        cycle start their walks together, so alike walks on four queues give
-       four events in one cycle (``four_queue_claims``, two such cycles), and
+       four events in one cycle (``four_queue_claims``, one such cycle), and
        so do walks of different lengths (``lanes_random``,
        ``walk_meets_dequeue``). Unlinks of walkers on different queues and
        record banks are applied in one cycle. After random traffic the walks

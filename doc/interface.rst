@@ -601,7 +601,8 @@ memory, more than ``START_WINDOW``. A start also waits while the queue's oldest
 linked packet is named by a claim whose eviction has not yet been reported,
 and the push-out engine serves the claims in decision order on four lanes,
 each claim waiting for a free lane, so that part of the wait has no small
-bound. The longest wait measured in the ``random`` test is 695 cycles.
+bound. In the ``random`` test a first beat came at most 401 cycles after its
+request.
 
 ``m_queue_nonempty[q]`` is high when the head packet of ``q`` may start. It is
 advisory: it may lag the state by up to ``START_WINDOW`` cycles, and a request

@@ -811,9 +811,9 @@ assertions in ``make formal-sim``, on random legal stimulus at 256 cells.
 Mutants
 -------
 
-``dv/mutants/mutants.tsv`` holds 55 one-line faults drawn across the units
+``dv/mutants/mutants.tsv`` holds 58 one-line faults drawn across the units
 (admission 6, occupancy 7, free cells 7, address tree 1, tree pipe 5, link
-memory 12, push-out 10, dequeue 4, registers 2, statistics 1). These are
+memory 15, push-out 10, dequeue 4, registers 2, statistics 1). These are
 deliberate test bugs. They are
 applied to copies of the RTL by ``make mutants`` and run against the named
 test, which must fail. ``dv/mutants/README.rst`` gives the rules. A survivor
@@ -824,107 +824,114 @@ their reasons.
 Runs on the present RTL
 -----------------------
 
-The runs below were made on the RTL that ``doc/design.rst`` describes, each
-with seed 1. The rest of ``make test``, the other unit testbenches, the
-targets, ``make formal``, ``make formal-sim``, ``make mutants`` and ``make
-coverage`` have no result recorded here.
+The figures below come from the logs of one ``make test`` on the present
+RTL, each run with its seed in ``dv/tests/list.tsv`` (seed 1 unless the row
+says otherwise). The rows of seed 2 and 3 of ``claims_order_mixed``,
+``shared_chunk_eviction`` and ``dispatch_reset`` were run with ``make sim
+TEST=name SEED=n``, and the row ``random``, window of 2, with the arguments
+of ``random`` and ``+EVICT_WINDOW=2`` through ``scripts/tests.sh one``. The
+other runs of ``make test`` pass and have no figure recorded here. The
+figures of the targets, ``make formal``, ``make formal-sim``, ``make
+mutants`` and ``make coverage`` are in the README.
 
 ============================== =========== ==================================================
 Run                            Result      Note
 ============================== =========== ==================================================
-``model-test``                 Passes      267 checks. An event in the last cycle of an
+``model-test``                 Passes      300 checks. An event in the last cycle of an
                                            eviction window is accepted, and an event a
                                            cycle later or none at all is rejected.
-``unit_decision``              Passes      Without ``+CLAIM_HOLD``. 50,787 decisions,
-                                           3,039 push-outs, 40 beyond a window, 103
+``unit_decision``              Passes      Without ``+CLAIM_HOLD``. 151,756 decisions,
+                                           6,665 push-outs, 103 beyond a window, 126
                                            refilled packets named.
 ``surplus_same_cycle``         Passes
 ``equal_ports_in_cycle``       Passes
 ``start_claim_meeting``        Passes
 ``commit_during_eviction``     Passes
 ``dr14_beyond_window``         Passes
-``hot_queue_window``           Passes
-``window_refill_region``       Passes
+``hot_queue_window``           Passes      89 claims on port 1, 38 beyond the window, 16
+                                           refilled packets named.
+``window_refill_region``       Passes      8 packets named after a refill.
 ``reset_claims``               Passes
 ``dr15``                       Passes
-``decision_cases``             Passes
+``decision_cases``             Passes      4 cases of ``dv/tests/cases/decisions.tsv``.
 ``config_timing``              Passes
 ``config_timing_dt``           Passes
-``reset_full_rate``            Passes      Reset with 3 and 29 claimed packets not yet
-                                           evicted.
-``reset_full_65536``           Passes      Reset with 16 and 38 claimed packets not yet
-                                           evicted. The buffer filled in about 21,000
+``reset_full_rate``            Passes      Reset with 11 claimed packets not yet evicted in
+                                           each of the two rounds.
+``reset_full_65536``           Passes      Reset with 2 and 27 claimed packets not yet
+                                           evicted. The buffer filled in about 10,000
                                            cycles.
-``hot_queue_129``              Fails       0.183 evicted packets per cycle, one lane on the
-                                           hot queue.
-``hot_queue_64``               Fails       0.113 evicted packets per cycle.
-``line_rate_64``               Fails       Every pipe ready in 19.80 % of 20,000 cycles.
-``four_queue_claims``          Fails       Two cycles with four eviction events on four
-                                           queues with 1-cell packets, none with 8-cell
-                                           packets, where the events come in two pairs
-                                           one cycle apart.
-``head_reuse``                 Passes      33 of 48 arrivals took a cell of the head, 15
+``hot_queue_129``              Fails       0.2856 evicted packets per cycle (1,224 packets
+                                           of 612 push-outs, 97 % of the push-outs beyond
+                                           the window), required 1.68.
+``hot_queue_64``               Fails       0.2000 evicted packets per cycle (852 packets of
+                                           852 push-outs), required 2.98.
+``line_rate_64``               Fails       Every pipe ready in 20.04 % of 20,000 cycles
+                                           (4,008), with all 16,500 measured arrivals
+                                           pushing out and at most four events in a cycle.
+``four_queue_claims``          Fails       8-cell round: no cycle with events of four
+                                           queues, 23 cycles with two events and 2 with
+                                           one. 1-cell round: one cycle with events of
+                                           four queues.
+``head_reuse``                 Passes      38 of 48 arrivals took a cell of the head, 20
                                            of them committed while the head was read.
-``head_reuse_latency1``        Passes      Seed 2. 41 of 48 arrivals took a cell of the
-                                           head, 20 of them committed while the head was
+``head_reuse_latency1``        Passes      Seed 2. 43 of 48 arrivals took a cell of the
+                                           head, 21 of them committed while the head was
                                            read.
 ``start_claim_consecutive``    Passes      Each order of start and claim 30 times.
-``reset_lanes``                Fails       Rounds 0 and 1 have events of all four victim
-                                           queues in cycles 364 and 7,565, with claims
-                                           left on each. Round 2 finds no such cycle
-                                           before its fallback in cycle 14,083, because
-                                           after the random traffic the walks differ in
-                                           length and the lanes drift apart.
-``walk_meets_dequeue``         Passes
-``lanes_random``               Passes      24,000 cycles: one event in 1,999 cycles, two in
-                                           405, three in 24, four in 1. Eviction time
-                                           from a verdict to the last event of its claim
-                                           at most 315 cycles, mean 46.5. On the design
-                                           that started one walk a cycle the longest was
-                                           512 cycles, and the run passed with
-                                           ``+EVICT_WINDOW=512`` and failed with 511, on
-                                           the claim of queue 55 with its verdict in
-                                           cycle 13,047.
+``reset_lanes``                Fails       Rounds 0 and 2 have events of at most two
+                                           victim queues in one cycle while all four had
+                                           claims left (cycles 361 and 14,340). Round 1
+                                           has events of all four in cycle 7,289.
+``walk_meets_dequeue``         Passes      A request waited at most 55 cycles for its
+                                           start behind a walk.
+``lanes_random``               Passes      24,000 cycles: one event in 3,182 cycles, two in
+                                           600, three in 59, four in 4. Eviction time from
+                                           a verdict to the last event of its claim at
+                                           most 529 cycles, mean 47.5.
+                                           ``lanes_random_seed2`` (seed 2): at most 467
+                                           cycles, mean 53.9.
 ``random``, window of 2        Fails       As it must, with ``+EVICT_WINDOW=2``. The model
-                                           stops in cycle 113, as packet 12 of queue 10,
-                                           claimed with the verdict of cycle 110, has no
-                                           event by cycle 112.
-``old_head_wrap``              Passes      65,568 commits to queue 0 behind its head.
-                                           Before the one-packet test compared first
-                                           cells it failed at cycle 211,178.
-``claims_order_mixed``         Passes      Seeds 1 and 2. 37 and 46 cycles with four
-                                           push-outs, 73 and 80 with a victim queue named
-                                           by two or more records, 32 and 38 beyond-window
-                                           claims, 10 and 11 of them after an older record
-                                           of their cycle named the window.
+                                           stops in cycle 368, as packet 125 of queue 53,
+                                           claimed with the verdict of cycle 365, has no
+                                           event by cycle 367.
+``old_head_wrap``              Passes      65,580 commits to queue 0 behind its head.
+``claims_order_mixed``         Passes      Seeds 1 and 2. 44 and 43 cycles with four
+                                           push-outs, 87 and 84 with a victim queue named
+                                           by two or more records, 26 and 24 beyond-window
+                                           claims, 13 of each after named entries of their
+                                           cycle.
 ``shared_chunk_eviction``      Passes      Seeds 1 and 2, whose stimulus is the same. 10
                                            evicted packets shared a chunk with a kept
                                            packet, and 12 heads were read while the walk
                                            above them ran.
-``dispatch_reset``             Passes      Seeds 1 and 2. Each reset came with claims of 9
-                                           to 11 verdict cycles unevicted, up to 7 of them
-                                           on one queue.
+``dispatch_reset``             Passes      Seeds 1 and 2. Each of the three resets came
+                                           with claims of up to 10 verdict cycles
+                                           unevicted, up to 7 (seed 1) and 6 (seed 2) of
+                                           them on one queue.
 ``reset_apb_in_reset``         Passes      Both builds. Each of the 8 writes completes in the
                                            second cycle with ``rst_n`` high and takes effect.
 ``reset_apb_setup``            Passes      Both builds, 4 writes.
 ``reset_edge_handshakes``      Passes      Both builds, 4 resets. The held descriptor and
                                            request are taken once, in the cycle the readies
                                            rise.
-``reset_one_cycle``            Passes      Seeds 1 to 3, with 0 to 25 cells free and 2 to
-                                           22 claimed packets unevicted at the resets.
-``claim_beyond_wrap_33000``    Passes      A is 33,001 commits older than the claim beyond
-                                           the window. A's event came 73 cycles after the
-                                           claim's verdict.
-``claim_beyond_wrap_66000``    Passes      A is 66,003 commits older than the claim. A's
-                                           event came within 87 cycles of the claim's
+``reset_one_cycle``            Passes      Seeds 1 to 3, with 0 to 15 cells free and 1 to
+                                           18 claimed packets unevicted at the resets.
+``claim_beyond_wrap_33000``    Passes      33,000 commits to queue 0, A the first of them.
+                                           A's event came 86 cycles after the claim's
+                                           verdict.
+``claim_beyond_wrap_66000``    Passes      66,002 commits to queue 0, A the first of them.
+                                           A's event came 94 cycles after the claim's
                                            verdict.
 ``offer_after_beyond_0`` to    Pass        The second arrival, decided 0 to 3 cycles after
-``offer_after_beyond_3``,                  the first, pushes out one more packet of queue 0,
-``offer_after_beyond_higher``              also with packets in queue 1.
-``target_stress_mix_short``    Fails       Priority inversions 1.08 % of 4,279 push-outs
-                                           (46 of 11,496 evicted packets), all in the
-                                           tied-pair phase, against 0.5 %. Victim deviations
-                                           0, surplus evictions 25.
+``offer_after_beyond_3``,                  the first, pushes out one more packet of queue 0
+``offer_after_beyond_higher``              (21 cells), also with packets in queue 1.
+``target_stress_mix_short``    Fails       Priority inversions 0.5038 % of 4,367 push-outs
+                                           (22 of 11,511 evicted packets) against 0.5 %:
+                                           17 in the tied-pair phase (1.78 % of its 955
+                                           push-outs) and 5 in the Zipfian phase (0.50 %
+                                           of 1,003). Victim deviations 0, surplus
+                                           evictions 9.
 ``target_inversions_short``    Passes      Priority inversions 0.00 % of 562 push-outs (none
                                            of 1,517 evicted packets), against 0.5 %.
 ``rate_ingress_jumbo``         Passes      Both builds. 2.0000 addresses a cycle on every
@@ -947,16 +954,16 @@ Run                            Result      Note
                                            gives 1.6780 against 1.6780 and ready in 100 % of
                                            cycles with each number of queues.
 ``rate_dequeue_64``            Passes      Both builds and ``READ_LATENCY`` 15 in each.
-                                           0.6976 packets a cycle on the slowest port over
-                                           2,004 cycles (0.7310 over 1,922 at
+                                           0.7072 packets a cycle on the slowest port over
+                                           1,964 cycles (0.7216 over 1,918 at
                                            ``READ_LATENCY`` 15), each window ending when a
                                            port ran short of packets.
-``rate_dequeue_64_one_class``  Passes      Both builds. 0.4996 packets a cycle on the
+``rate_dequeue_64_one_class``  Passes      Both builds. 0.5000 packets a cycle on the
                                            slowest port over 2,500 cycles.
-``rate_dequeue_129``           Passes      Both builds. 0.4996 packets a cycle on the
-                                           slowest port over 1,355 cycles.
-``deq_held_requests``          Passes      Both builds. 3,818 port cycles with four
-                                           requests held, 432 first beats after the
+``rate_dequeue_129``           Passes      Both builds. 0.4971 packets a cycle on the
+                                           slowest port over 1,360 cycles.
+``deq_held_requests``          Passes      Both builds. 3,944 port cycles with four
+                                           requests held, 447 first beats after the
                                            response ahead, 384 empty responses.
 ============================== =========== ==================================================
 
@@ -982,7 +989,7 @@ Known weaknesses
   walks and starts exercise.
 * ``EVICT_WINDOW`` is a worst case over all traffic, 16,035,696 cycles at
   1,024 cells, and no run is that long. The longest time measured from a
-  verdict to its claim's last event is 315 cycles (``lanes_random``), so a
+  verdict to its claim's last event is 529 cycles (``lanes_random``), so a
   slow eviction fails a run only with a smaller ``+EVICT_WINDOW``, and a
   missing one is still found at the end of a test.
 * The start window is 2,048 cycles, the value of the present
@@ -994,7 +1001,7 @@ Known weaknesses
 * Four walks that start together end apart once a packet's cells lie in
   several runs, because a walk waits for the link entries of its interior
   runs. ``four_queue_claims`` reaches four events of four queues in one
-  cycle twice with one-cell packets but not with eight-cell packets, and
+  cycle once with one-cell packets but not with eight-cell packets, and
   ``reset_lanes`` asks for it after random traffic and fails.
 * ``a_succ_turns`` was not shown to fire. Of three faults in the turn
   rotation, two change nothing visible, because each lane makes about one

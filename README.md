@@ -117,16 +117,16 @@ installs missing packages and calls the test command.
 
 | Figure | Value | Measured by |
 |---|---|---|
-| Verdict latency | exactly 4 cycles on each of 23,328 verdicts (limit 8) | `make test` (`target_stress_mix_short`), and asserted in every run |
-| Priority inversions, three-class stress mix | 0.50 % of 4,367 push-outs (22 evicted packets that exact LQD would not evict, 0.5038 %) over 100,000 cycles at 1,024 cells (target 0.5 %, missed) | `make test` (`target_stress_mix_short`, a listed known failure) |
+| Verdict latency | exactly 4 cycles on each of 22,728 verdicts (limit 8) | `make test` (`target_stress_mix_short`), and asserted in every run |
+| Priority inversions, three-class stress mix | 0.5038 % of 4,367 push-outs (22 of 11,511 evicted packets that exact LQD would not evict, 17 of them in the tied-pair phase and 5 in the Zipfian phase) over 100,000 cycles at 1,024 cells (target 0.5 %, missed) | `make test` (`target_stress_mix_short`, a listed known failure) |
 | Priority inversions, stress mix at full size | 14.74 % of 28,548 push-outs (4,208 of 85,228 evicted packets that exact LQD would not evict) over 1,000,000 cycles at 65,536 cells, 73.7 % of arrivals meeting a full buffer (target 0.5 %, missed). No victim deviation, surplus evictions 9.80 % and deviating drops 3.08 % of push-outs, one run of 730 s | `make targets` (`target_stress_mix_full`) |
 | Priority inversions, older three-class mix | 0.00 % of 562 push-outs (none of 1,517 evicted packets) over 20,000 cycles at 1,024 cells (target 0.5 %) | `make test` (`target_inversions_short`) |
 | Ingress ready, 129-byte push-out load | 16.01 % of 8,000 cycles at 1,024 cells, 99.2 % of arrivals pushing out (target 99.9 % of 1,000,000) | `make test` (`target_ingress_short`) |
 | Ingress ready, full size and length | 15.70 % of 1,000,000 cycles at 65,536 cells, every arrival pushing out and no policy drop, run with offers no longer limited by the window but before the link builders took a beat a cycle and the dequeue ports held four requests (target 99.9 %); 39.79 % with the window limit, when the policy dropped the arrivals it could not name | `make targets` (`target_ingress_full`) |
-| Ingress ready, 64-byte line rate | 20.07 % of cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
+| Ingress ready, 64-byte line rate | 20.04 % of cycles at 1,024 cells, every arrival pushing out (target 99.9 %) | `make test` (`line_rate_64`, a listed known failure) |
 | Hot queue of one-cell packets | 0.286 evicted packets per cycle with 129-byte arrivals (needed 1.68), 0.200 with 64-byte arrivals (needed 2.98), at 8,192 cells | `make test` (`hot_queue_129`, `hot_queue_64`, listed known failures) |
 | Throughput against the ideal model | 30.8 % short over 20,000 cycles at 1,024 cells (target within 1 % either way) | `make test` (`target_throughput_short`) |
-| Fragmentation overhead | skewed 0.0 % of 10,304 arrivals and uniform 0.0 % of 7,436, over 60 bursts at 1,024 cells with 98.1 % and 96.0 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
+| Fragmentation overhead | skewed 0.0 % of 9,100 arrivals and uniform 0.0 % of 7,624, over 60 bursts at 1,024 cells with 97.2 % and 96.0 % of arrivals meeting a full buffer (targets 0.2 % and 0.5 %) | `make test` (`target_fragmentation_short`, `target_fragmentation_uniform_short`) |
 | Throughput against the ideal model, full size | 0.86 % short of the ideal model over 1,000,000 cycles at 65,536 cells (1,137,278 cells delivered against 1,147,158; target within 1 % either way), run before unlinks were applied several a cycle | `make targets` (`target_throughput_full`) |
 | Fragmentation overhead, full size | uniform 0.0000 % of 164,912 arrivals (target 0.5 %), skewed 0.0000 % of 308,812 and Zipfian 0.0000 % of 186,212 (target 0.2 %), each over 3,000 bursts at 65,536 cells with 53.1 %, 82.4 % and 63.8 % of arrivals meeting a full buffer, run before unlinks were applied several a cycle | `make targets` (`target_fragmentation_skewed_full`, `target_fragmentation_zipf_full`, `target_fragmentation_uniform_full`) |
 | Worst setup slack at 400 MHz, full size, by unit | -9,477 ps in the decision loop (`admit`), -431 ps `link_mem`, -386 ps `occupancy`. The other six units meet the clock: `free_cells` by 58 ps, `pushout` 286 ps, `stats` 311 ps, `addr_tree` 431 ps, `csr` 524 ps, `dequeue` 976 ps | `make synth-unit-UNIT`, one unit a run (doc/synthesis.rst) |
@@ -139,7 +139,7 @@ installs missing packages and calls the test command.
 | Mutants | 58 rows of the tested units: killed or proved equivalent, two waived | `make mutants` |
 | Formal | FIFO order and no loss or duplication (full proof), free-cell ownership and chunk listing (depths 11 and 15), link-memory splice order, chained splices of one queue, walks on four lanes, head records and links (depths 10 and 11 with one append pipe, 8 and 9 with two) | `make formal` |
 | Ingress rate, every arrival admitted | 2.976 decisions a cycle over four pipes against 2.977 offered at 64 bytes and 1.678 against 1.678 at 129 bytes, descriptor ready in 100 % of cycles (99.9 % required), with the arrivals spread over all 64 queues at 16,384 cells, and the same figures with every arrival to one queue, or to two, three or four queues of different ports, at 65,536 cells; 2.00 addresses a cycle per pipe with 9,216-byte packets (2.00 required); in both builds (the few-queue runs in the push-out build) | `make test` (`rate_ingress_64`, `rate_ingress_129`, `rate_ingress_one_queue_64`, `rate_ingress_one_queue_129`, `rate_ingress_few_queues_64`, `rate_ingress_few_queues_129`, `rate_ingress_jumbo`) |
-| Dequeue rate per port | 0.698 one-cell packets a cycle on the slowest port (0.372 required), 0.500 with one class a port, and 0.500 two-cell packets (0.21 required), at 16,384 cells, in both builds | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`) |
+| Dequeue rate per port | 0.707 one-cell packets a cycle on the slowest port (0.372 required), 0.500 with one class a port, and 0.497 two-cell packets (0.21 required), at 16,384 cells, in both builds | `make test` (`rate_dequeue_64`, `rate_dequeue_64_one_class`, `rate_dequeue_129`) |
 
 The target figures and their set-ups are described in
 [doc/verification.rst](doc/verification.rst) and the synthesis run in
@@ -164,14 +164,14 @@ machine's memory.
 
 | Item | Reason |
 |---|---|
-| Timing at 400 MHz missed by 9.5 ns | Synthesized unit by unit at full size, the decision loop (`admit`) misses the clock by 9,477 ps, `link_mem` by 431 ps and `occupancy` by 386 ps (doc/synthesis.rst). The specification decides the four arrivals of a cycle in pipe order, each on the state left by the one before, so the loop is a one-cycle recurrence of four exact decisions that cannot be pipelined without changing the timing at the ports. Its steps now find window stops by compares and form per-port sums before the victim pick (-11,491 ps before, -8,584 ps for the loop alone). In `link_mem` the worst paths run from a walker's state through the unlink and splice decision into the forward record registers of the record banks, and in `occupancy` from the decision's region cells (input `dec_region_cells`, behind its 500 ps port budget) into the window entries. In the DT build `admit` missed by 1,949 ps before these changes and was not run again. The committed-prefix loop (doc/decision_loop.rst, `make loop-model`) would change the interface timing and has no RTL in the block (design review DR-8, DR-11, DR-20). |
+| Timing at 400 MHz missed by 9.5 ns | Synthesized unit by unit at full size, the decision loop (`admit`) misses the clock by 9,477 ps, `link_mem` by 431 ps and `occupancy` by 386 ps (doc/synthesis.rst). The specification decides the four arrivals of a cycle in pipe order, each on the state left by the one before, so the loop is a one-cycle recurrence of four exact decisions that cannot be pipelined without changing the timing at the ports. Its steps find window stops by compares and form per-port sums before the victim pick. In `link_mem` the worst paths run from a walker's state through the unlink and splice decision into the forward record registers of the record banks, and in `occupancy` from the decision's region cells (input `dec_region_cells`, behind its 500 ps port budget) into the window entries. In the DT build `admit` missed by 1,949 ps before these changes and was not run again. The committed-prefix loop (doc/decision_loop.rst, `make loop-model`) would change the interface timing and has no RTL in the block (design review DR-8, DR-11, DR-20). |
 | Ingress ready and throughput targets missed | The push-out engine has four lanes and starts up to four walks a cycle, but a lane evicts one packet at a time, runs never span packets, and a walk of one one-cell packet holds its lane for five cycles. A hot queue is served by one lane at about a ninth of the rate it needs (R-3). Unlinks of walkers on different queues are applied in one cycle, but after random traffic a packet's cells lie in several runs and walks of the four lanes drift apart (DR-7). The reclaimed-cell path of the address tree is not built. The tests `hot_queue_129`, `hot_queue_64`, `line_rate_64`, `reset_lanes` and `four_queue_claims` fail and are listed in `dv/tests/known_issues.tsv`. In `four_queue_claims` the four lanes fall into two pairs one cycle apart after the interior runs of two walkers' first walks meet on one link RAM bank, so the eight-cell round never has events of the four queues in one cycle. |
 | Throughput set-up | The ideal model takes every offered descriptor in its offer cycle, and a descriptor offered while its pipe still holds an untaken one is lost to the block. Each dequeue request's class is drawn among the ideal model's non-empty queues of its port. This set-up was chosen after two others gave -3.10 % and +15.92 % on the short run, with the ideal model no upper bound. The ideal model has no commit latency, which accounts for most of the short run's shortfall. On the single-walk design the full-size run found the evicted-tail record fault (fixed, checked by the testbench's record-write check and `lanes_random_seed2`), and a head left in place while 65,536 newer packets commit behind it is fixed and covered by `old_head_wrap`. |
 | Full buffer in the uniform run | The burst workloads fill the buffer first and then dequeue at 2 %. In `target_fragmentation_uniform_full` 53.1 % of the measured arrivals met a full buffer, just above the validity limit of half. A void figure now fails its run. |
-| Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The stress mix gives 14.74 % at 65,536 cells and 0.50 % at 1,024 cells (22 of 4,367 push-outs, 0.5038 %) (target 0.5 %), and `target_stress_mix_short` fails and is listed in `dv/tests/known_issues.tsv`. The older mix gives 0.00 %. The 1,024-cell run gave 1.08 % (46 of 4,279) before the decision steps were restructured, with the same victim choices as exact LQD; where the 22 inversions of the present run fall was not traced. |
-| Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (waits of up to 695 cycles seen in `random`). |
+| Priority inversions | A priority inversion is an evicted packet that exact LQD on the model's state would not evict, counted over push-out verdicts (doc/interface.rst). The three-class stress mix misses the target at both sizes (Results), and `target_stress_mix_short` fails and is listed in `dv/tests/known_issues.tsv`. The older mix meets it. In the stress mix no push-out takes another victim port or class than exact LQD. |
+| Long start window | A start waits while its queue's oldest linked packet is named by a claim not yet evicted, behind the walks queued before that claim. The link memory's own share of a start's wait is bounded (264 cycles for a head advance, 1,875 for a splice, derived in doc/design.rst), but the wait behind walks has no small bound, so the specification's `START_WINDOW` stays at 2,048 cycles, a test limit rather than a derived bound (in `random` a first beat came at most 401 cycles after its request). |
 | Window refill from 32 tracked packets | Each queue tracks its newest 32 eligible packets and refills its window of 16 from them, not from the link memory. A hot queue that receives no commits runs out after 32 claimed packets, and later deficits are claimed in cells below the window, which one lane serves one claim at a time. |
-| Loose eviction deadline | `EVICT_WINDOW` is 608,856 + 15,080 × (`NUM_CELLS` − 1) cycles (16,035,696 at 1,024 cells), derived in doc/design.rst, while the longest time seen from a verdict to its claim's last event is 315 cycles (`lanes_random`). Most of it is the beyond-only search from the tail. A walk's successor read and the push-out free port take turns with the unlinks and pops they meet, so both waits are bounded, and checker assertions hold them to their terms. The model checks the deadline at the ports and two checker assertions check it per claim record and lane, but at the stated value neither can fire within a test's length. |
+| Loose eviction deadline | `EVICT_WINDOW` is 608,856 + 15,080 × (`NUM_CELLS` − 1) cycles (16,035,696 at 1,024 cells), derived in doc/design.rst, while the longest time seen from a verdict to its claim's last event is 529 cycles (`lanes_random`). Most of it is the beyond-only search from the tail. A walk's successor read and the push-out free port take turns with the unlinks and pops they meet, so both waits are bounded, and checker assertions hold them to their terms. The model checks the deadline at the ports and two checker assertions check it per claim record and lane, but at the stated value neither can fire within a test's length. |
 | Beyond-window walk from the tail | A claim with only beyond-window cells walks down from the queue's tail past packets committed after it, one packet record read at a time, which is a search of a RAM (design review RT-7). |
 | Dequeue response gaps and read-ahead | The specification gives no bound on the pause between beats of a dequeue response, so a stalled response is found only by the watchdog (RT-5). The head record read ahead for the next start is kept from going stale after an unlink by rules of the design that no assertion or directed case checks (RT-4). |
 | Admission proof not run | The proof front end builds the rebuilt decision loop with combinational loops and multiple drivers, and the model was not ready within the time limit, so the admission properties run only as assertions in simulation (`make formal-sim`). |
