@@ -163,22 +163,23 @@ Unit           Worst slack  Worst slack from Endpoints    End of the worst path 
                (ps)         ``rst_n`` (ps)   from
                                              ``rst_n``
 ============== ============ ================ ============ ================================================
-``occupancy``  -673         1,095            18,497       ``g_windows.g_queue[18].batch_below_reg[17]``
-``admit``      -11,491      1,742            247          ``report_reg[2]``
-``link_mem``   -406         1,026            3,222        ``u_queues.u_records.g_bank[11]``
-                                                          ``.u_detach_arbiter.above_reg[22]``
-``free_cells`` -24          1,004            3,104        ``g_bank[11].u_bank.list_count_reg[4]``
+``occupancy``  -386         444              27,457       ``g_windows.g_queue[63].batch_below_reg[21]``
+``admit``      -9,477       1,707            247          ``verdict_class_reg[0]``
+``link_mem``   -431         360              4,427        ``u_queues.view_splice_seq_reg[49]``
+``free_cells`` 58           993              3,109        ``g_bank[13].u_bank.list_count_reg[0]``
 ``addr_tree``  431          1,225            493          ``g_pipe[3].u_pipe.beat_length_reg[1]``
-``dequeue``    927          1,197            2,000        ``g_port[7].port_unit.current_cell_reg[2]``
-``pushout``    136          1,422            244          ``served_reg[1]``
-``csr``        158          956              335          ``s_apb_prdata[3]`` (port)
+``dequeue``    976          976              1,896        ``g_port[7].port_unit.following_count_reg[1]``
+``pushout``    286          1,526            704          ``served_reg[0]``
+``csr``        524          634              463          ``s_apb_prdata[1]`` (port)
 ``stats``      311          1,062            6,236        ``read_data_reg[20]``
 ============== ============ ================ ============ ================================================
 
 No path from ``rst_n`` misses the clock, so the reset is not registered and
-adds no latency. The worst of them, in ``csr``, runs from the port through
-the reset gate of the read data to port ``s_apb_prdata`` and is timed
-against both port budgets. In ``sbm_top`` ``rst_n`` also gates
+adds no latency. The worst of them, in ``link_mem``, ends in the walkers'
+copies of the queue registers (``view_splice_seq_reg``) with 360 ps to
+spare, and in ``dequeue`` a path from ``rst_n`` is the worst path of the
+unit. In ``csr`` the worst runs from the port through the reset gate of the
+read data to port ``s_apb_prdata`` and is timed against both port budgets. In ``sbm_top`` ``rst_n`` also gates
 ``s_desc_ready`` and ``s_deq_ready``, one AND gate from port to port, which
 no unit run times.
 
@@ -186,12 +187,52 @@ Results
 -------
 
 All figures below were produced by one run of ``make synth`` with
-``SYNTH_THREADS=2``, the nine units one after the other, and with the address
-space of each run capped at 14,000 MB. It is the run of the table under Reset
-input. Slack is timed with ideal clocks and wire loads by fan-out, before any
-repair. The synthesis tool's own estimate of the layout (wires, clock tree,
-port buffers) is given after the table. Peak memory and run time depend on
-the thread count and on the other work of the machine.
+``SYNTH_THREADS=2`` on the present RTL, the nine units one after the other,
+and with the address space of each run capped at 14,000 MB. It is the run of
+the table under Reset input. Slack is timed with ideal clocks and wire loads
+by fan-out, before any repair. The synthesis tool's own estimate of the
+layout (wires, clock tree, port buffers) is given after the table. Peak
+memory and run time depend on the thread count and on the other work of the
+machine.
+
+=============== ============ ================ ========== ========== ========= ============= ========= ======== =========
+Unit            Worst slack  Total negative   Failing    Cells      Registers Area (um2)    Macros    Peak     Run time
+                (ps)         slack (ps)       endpoints                                               memory   (s)
+                                                                                                      (MB)
+=============== ============ ================ ========== ========== ========= ============= ========= ======== =========
+``occupancy``   -386         -1,003,155       9,606      1,028,826  99,329    143,605       0         6,114    402
+``admit``       -9,477       -37,720,368      5,026      630,144    3,467     71,460        0         5,066    346
+``link_mem``    -431         -1,832,790       19,740     610,151    49,379    617,712       160       4,052    253
+``free_cells``  58           0                0          32,336     4,489     17,494        48        314      12
+``addr_tree``   431          0                0          15,204     3,885     2,215         0         157      3
+``dequeue``     976          0                0          25,842     6,872     3,988         0         231      5
+``pushout``     286          0                0          137,938    23,420    20,160        0         910      37
+``csr``         524          0                0          2,853      429       394           0         88       1
+``stats``       311          0                0          32,952     6,236     4,172         0         188      4
+=============== ============ ================ ========== ========== ========= ============= ========= ======== =========
+
+The nine units hold 2,516,246 cells, 197,506 of them registers, and
+881,201 um2, of which 549,826 um2 are the 208 macros and 331,374 um2
+standard cells. Without the 32 unread run macros of ``link_mem`` (3,354 um2
+each) the block holds 176 macros in 442,503 um2. The run took 1,063 s of
+wall time over the nine units.
+
+The tool's layout estimate misses the clock only in ``admit``, by 7,873 ps.
+It puts the other units between 41 ps (``free_cells``) and 884 ps
+(``dequeue``) inside the clock, also those whose timed slack above is
+negative. The timed slack is the one used here.
+
+Earlier runs
+~~~~~~~~~~~~
+
+The figures in the rest of this section, and the figures "before" in the
+sections that follow, come from runs of earlier RTL: before the timing
+changes of ``admit``, ``occupancy``, ``link_mem``, ``pushout``,
+``free_cells`` and ``csr``, and for the table below also before the link
+builders took a beat a cycle, the dequeue ports held four requests, the
+offers lost their window limit and the commits of one queue were spliced
+several a cycle. One ``make synth`` run of that RTL, with the same settings
+as above, gave:
 
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 Unit            Worst slack  Total negative   Failing    Cells      Registers Area (um2)    Macros    Peak     Run time
@@ -209,20 +250,20 @@ Unit            Worst slack  Total negative   Failing    Cells      Registers Ar
 ``stats``       311          0                0          32,952     6,236     4,172         0         162      3
 =============== ============ ================ ========== ========== ========= ============= ========= ======== =========
 
-The nine units hold 2,217,768 cells, 173,110 of them registers, and
+The nine units held 2,217,768 cells, 173,110 of them registers, and
 826,148 um2, of which 549,826 um2 are the 208 macros and 276,322 um2
 standard cells. Without the 32 unread run macros of ``link_mem`` (3,354 um2
-each) the block holds 176 macros in 442,503 um2. The run took 651 s of
+each) the block held 176 macros in 442,503 um2. The run took 651 s of
 wall time over the nine units.
 
-Before this run the constraints declared ``rst_n`` a false path. A run of
+Before that run the constraints declared ``rst_n`` a false path. A run of
 ``make synth`` on the same RTL with the false path put back
 (``SYNTH_SDC`` pointing at a copy of the old constraints) shows what timing
 ``rst_n`` changed. The paths from ``rst_n`` are not among the worst in any
 unit, but the synthesis tool maps the other paths differently once they are
 timed. The ready list path of ``free_cells``, from port ``tr_alloc_queue``
-through the allocator to ``ready_count_reg`` (34 levels), now misses the
-clock by 24 ps, and ``admit`` misses it by 904 ps more.
+through the allocator to ``ready_count_reg`` (34 levels), then missed the
+clock by 24 ps, and ``admit`` missed it by 904 ps more.
 
 ============== ======================== ==================
 Unit           Worst slack, ``rst_n``   Worst slack,
@@ -274,10 +315,9 @@ the queue number of walk 0 through the unlink into the head record of a
 queue (50 and 48 levels). The chains add the rank order in which one cycle's
 splices reach the tail and head registers.
 
-The tool's layout estimate misses the clock only in ``admit``, by 10,038 ps.
-It puts the other units between 17 ps (``pushout``) and 981 ps
-(``dequeue``) inside the clock, also those whose timed slack above is
-negative. The timed slack is the one used here.
+In the ``make synth`` run of the earlier RTL the tool's layout estimate
+missed the clock only in ``admit``, by 10,038 ps, and put the other units
+between 17 ps (``pushout``) and 981 ps (``dequeue``) inside the clock.
 
 Push-out engine, free-cell manager and registers
 ------------------------------------------------
@@ -286,8 +326,8 @@ A layout adds wire and clock-tree delay to the slack that synthesis shows,
 so these three units were changed to leave margin at full size. Each was
 synthesized alone with ``make synth-unit-UNIT SYNTH_THREADS=2``, at the
 parameters and with the constraints above, on the RTL before and after the
-change. The figures before are those of the RTL in the tables above, run
-again as single units. Slack is timed with ideal clocks and wire loads by
+change. The figures before are those of the earlier RTL of the first table
+under Earlier runs, run again as single units. Slack is timed with ideal clocks and wire loads by
 fan-out, and the layout estimate is the synthesis tool's own.
 
 ============== ====== =========== ========== ========== ======== ========= ========= ========== ===========
@@ -360,10 +400,11 @@ Worst paths by unit
 -------------------
 
 The table gives the worst path of each unit, and of each further group of
-failing endpoints, from the ``make synth`` run before ``rst_n`` was timed, on
-the RTL of the present run but for ``csr``. In the present run the worst path
-of each unit runs through the same logic, with the slack of the table under
-Results, and ``free_cells`` fails on its ready list path. The number of logic
+failing endpoints, from the ``make synth`` run of the earlier RTL before
+``rst_n`` was timed (Earlier runs). The present slack of each unit is in the
+table under Results, and the present worst paths of ``admit``,
+``occupancy``, ``link_mem``, ``pushout``, ``free_cells`` and ``csr`` are
+given in the sections on their changes. The number of logic
 levels counts the cells after the launching register or port, buffers
 included. A start or end without a hierarchical name is a register at the
 unit's own level or, where marked, a port of the unit. Levels are counted on
@@ -496,9 +537,13 @@ Path                         Logic, from start to end
 Timing is not met
 -----------------
 
-The clock of 2,500 ps is missed in four units, and by far only on the
-decision loop. The changes below would pipeline the failing paths. Slacks are
-those of the present run, and levels those of the path table above.
+In the present run the clock of 2,500 ps is missed in three units
+(``admit``, ``link_mem`` and ``occupancy``), and by far only on the decision
+loop. The entries below were written on the runs of the earlier RTL, in which
+four units missed it: their slacks are those of the first table under Earlier
+runs and their levels those of the path table above. The present slack of
+each unit is in the table under Results, and the changes made since are
+described with their runs in the sections that follow.
 
 ``admit``, the decision loop (-11,491 ps)
    The path enters at the window cell counts of ``occupancy`` and runs through
@@ -553,7 +598,7 @@ those of the present run, and levels those of the path table above.
 
 ``csr`` met the clock once the compare of a reservation write with the buffer
 size moved to the completing cycle, from the sum registered the cycle before
-(-24 ps before, +296 ps after, 158 ps in the present run). It now compares
+(-24 ps before, +296 ps after, 158 ps in the earlier ``make synth`` run). It now compares
 the merged value with a room register of the class in the sampling cycle
 (524 ps, see above). The tracked lists and named batches of
 ``occupancy`` were pipelined in a trial: its register paths then met the clock
@@ -659,8 +704,9 @@ Area                   80,160 um2                     71,460 um2
 Peak memory            4,198 MB                       3,551 MB
 ====================== ============================== ==============================
 
-The first column is the ``make synth`` run of the tables above, the second
-one run of ``make synth-unit-admit`` with the same settings.
+The first column is the ``make synth`` run of the earlier RTL (Earlier
+runs), the second one run of ``make synth-unit-admit`` with the same
+settings, whose figures the present ``make synth`` run repeats.
 
 Occupancy and link memory
 -------------------------
